@@ -1,0 +1,392 @@
+Jewelry-RB specification
+========================
+
+Jewelry-RB runs randomized benchmarking without a host in the loop. The host
+queues a job over AXI4-Lite. The engine draws random Clifford sequences,
+computes the recovery gate of each, plays the sequences as native pulse
+commands on an AXI4-Stream AWG port, demodulates the frequency-multiplexed
+readout from the ADC, discriminates each qubit, and writes survival counts as
+result records on a second AXI4-Stream port. This document fixes the behavior
+seen at the ports. Port timing, registers and record formats are in the
+interface document (Jewelry-RB interface).
+
+Everything runs on one clock (``clk``, 333.33 MHz) with one synchronous
+active-low reset (``rst_n``). The ADC delivers six samples (2 GS/s) every
+cycle.
+
+Groups and qubits
+-----------------
+
+There are eight physical qubits, numbered 0 to 7, and eight readout tones;
+tone ``q`` reads physical qubit ``q``. A job runs on groups. In single-qubit
+modes group ``g`` (0 to 7) is one qubit, ``qmap[g]``. In two-qubit modes group
+``p`` (0 to 3) is the pair ``(qmap[2p], qmap[2p+1])``; we call ``qmap[2p]`` the
+first qubit of the pair. The group mask selects the groups of a job. The
+physical qubits of the enabled groups are the enabled qubits.
+
+Single-qubit Cliffords
+----------------------
+
+We write ``Rx(t)``, ``Ry(t)`` and ``Rz(t)`` for ``exp(-i t P / 2)``. The
+native ops are ``X90 = Rx(pi/2)``, ``Y90 = Ry(pi/2)`` and ``X180 = Rx(pi)``. A
+virtual Z of ``v`` quarter turns is ``Rz(v pi/2)``. Products are operator
+products, so in ``A B`` the gate ``B`` is applied first. Cliffords are equal
+when they differ by a global phase only.
+
+The single-qubit Clifford with index ``i = 4f + k`` (``f`` in 0..5, ``k`` in
+0..3) is ``C(i) = B(f) Rz(k pi/2)`` with
+
+.. list-table::
+   :header-rows: 1
+
+   * - f
+     - B(f)
+     - image of Z
+     - native decomposition of C(4f+k), in time order
+     - trailing virtual Z
+   * - 0
+     - I
+     - +Z
+     - none
+     - k
+   * - 1
+     - X90 X90
+     - -Z
+     - (k, X90), (0, X90)
+     - 0
+   * - 2
+     - Y90
+     - +X
+     - (k, Y90)
+     - 0
+   * - 3
+     - Ry(-pi/2)
+     - -X
+     - (k+2, Y90)
+     - 2
+   * - 4
+     - X90
+     - -Y
+     - (k, X90)
+     - 0
+   * - 5
+     - Rx(-pi/2)
+     - +Y
+     - (k+2, X90)
+     - 2
+
+A pair ``(v, op)`` means a virtual Z of ``v`` quarter turns (modulo 4)
+followed by ``op``. The trailing virtual Z is applied after the last op. Index
+0 is the identity, and indices 0 to 3 are the four zero-pulse Cliffords (pure
+Z rotations). The product table gives ``mul(a, b) = index of C(a) C(b)`` and
+the inverse table ``inv(a)`` with ``C(inv(a)) C(a) = I``. Both are constant
+tables generated from the definition above; the generator is committed beside
+them.
+
+The Paulis in this order are ``I = 0``, ``Z = 2``, ``X = 4`` and ``Y = 6``.
+
+Two-qubit Cliffords
+-------------------
+
+A two-qubit Pauli is a 4-bit vector ``v`` with bit 0 ``x1``, bit 1 ``z1``,
+bit 2 ``x2`` and bit 3 ``z2``. It stands for the Hermitian Pauli
+``P(v) = P1 (x) P2`` where a qubit's ``(x, z)`` of ``(0,0), (1,0), (0,1),
+(1,1)`` is ``I, X, Z, Y``. The symplectic product is
+``w(u, v) = x1u z1v + z1u x1v + x2u z2v + z2u x2v (mod 2)``; ``P(u)`` and
+``P(v)`` anticommute when it is 1.
+
+A two-qubit Clifford ``C`` is kept as a tableau: the columns ``c1 .. c4`` are
+the vectors of the images of ``X1, Z1, X2, Z2`` and the sign bits ``r1 .. r4``
+give ``C g_j C^dagger = (-1)^rj P(c_j)``. Every symplectic matrix with every
+sign vector is a Clifford, so there are 720 x 16 = 11,520 of them.
+
+Index
+    The index is ``16 s + r`` with ``r = r1 + 2 r2 + 4 r3 + 8 r4`` and
+    ``s = ((a 8 + b) 3 + c) 2 + d``, where, counting vectors in increasing
+    numeric order, ``a`` is the rank of ``c1`` among the 15 nonzero vectors,
+    ``b`` the rank of ``c2`` among the 8 vectors with ``w(v, c1) = 1``, ``c``
+    the rank of ``c3`` among the 3 nonzero vectors with ``w(v, c1) = w(v, c2)
+    = 0``, and ``d`` the rank of ``c4`` among the 2 vectors with ``w(v, c1) =
+    w(v, c2) = 0`` and ``w(v, c3) = 1``. The identity (columns 1, 2, 4, 8) is
+    index 0.
+
+Composition
+    ``C = A B`` has columns ``c_j = M_A b_j`` (GF(2)). Its signs follow from
+    ``A P(v) A^dagger`` with ``P(v) = i^(x1 z1 + x2 z2) X1^x1 Z1^z1 X2^x2
+    Z2^z2``: the images of the generators are multiplied in the order X1, Z1,
+    X2, Z2, each product of Hermitian Paulis ``P(u) P(w) = i^g(u,w) P(u+w)``
+    with the usual per-qubit phase ``g`` (for example ``X Z = -i Y``), and the
+    total power of ``i`` is then 0 or 2 modulo 4. The sign of column ``j`` is
+    ``rB_j`` plus that result.
+
+Inverse
+    The inverse is the unique Clifford ``D`` with ``D C`` equal to index 0:
+    its matrix is the symplectic inverse ``Omega M^T Omega`` and its signs
+    are the ones that make the product's signs zero.
+
+Emission classes
+    Every two-qubit Clifford is played as ``(a2 (x) b2) K_n (a1 (x) b1) P``
+    where ``a``, ``b`` are single-qubit Cliffords on the first and second
+    qubit, ``P`` is a Pauli and the core is ``K_0 = I``, ``K_1 = CZ``,
+    ``K_2 = CZ (Y90 (x) Y90) CZ`` or ``K_3 = CZ (Y90 (x) Y90) CZ (Y90 (x)
+    Y90) CZ``. A constant table of 720 entries, indexed by ``s``, holds ``(n,
+    a1, b1, a2, b2)`` and the sign vector ``r_t`` of ``E = (a2 (x) b2) K_n
+    (a1 (x) b1)``. The entry is the first tuple in the order of increasing
+    ``n``, then ``a1``, ``b1``, ``a2``, ``b2``, whose matrix is the one of
+    ``s``. For a wanted index ``16 s + r`` with ``D = r xor r_t``, the Pauli
+    ``P`` has ``z1 = D1``, ``x1 = D2``, ``z2 = D3``, ``x2 = D4`` and is merged
+    into the first layer: ``a1' = mul(a1, Pauli index of (x1, z1))`` and
+    likewise ``b1'``. The qubits then play ``a1'``, ``b1'``, the core, and
+    ``a2``, ``b2``, each single-qubit Clifford by its native decomposition.
+    A CZ ends a layer; the virtual Zs pending on a qubit are carried across
+    it, because Z commutes with CZ.
+
+Random numbers
+--------------
+
+Each group has a lane with a xoshiro128** generator (Blackman and Vigna,
+"Scrambled linear pseudorandom number generators", 2018): 128-bit state
+``s0 .. s3``, output ``rotl(s1 * 5, 7) * 9`` from the current state, then the
+state steps. The lane steps at most once a cycle.
+
+Block seeding
+    Each block (sequence index ``q``, length index ``l``) of a job with seed
+    ``S`` gives group ``g`` the start state computed as follows. Let ``a =
+    S[31:0]``, ``b = S[63:32]``, ``c = 0x61707865 xor (g << 12 | l << 8 |
+    q)`` and ``d = 0x3320646e``. Apply the ChaCha quarter round eight times:
+    ``a += b; d ^= a; d <<<= 16; c += d; b ^= c; b <<<= 12; a += b; d ^= a;
+    d <<<= 8; c += d; b ^= c; b <<<= 7`` (32-bit adds, rotations left). The
+    start state is ``s0 = a, s1 = b, s2 = c, s3 = d``; if all four are zero,
+    ``s0`` is 1. In assignment jobs no lane runs.
+
+Candidates and rejection
+    In single-qubit RB, each output word ``w`` gives four candidates
+    ``w[4:0], w[9:5], w[14:10], w[19:15]`` in that order; a candidate below 24
+    is accepted. In two-qubit RB, each word gives ``w[13:0]`` and then
+    ``w[27:14]``; a candidate below 11,520 is accepted. The accepted
+    candidates in step order form the lane's index stream.
+
+Shots
+    At the start of every shot of a block the lane reloads the block's start
+    state. Sequence ``C1 .. Cm`` of the block (``m`` the length) is the first
+    ``m`` accepted indices; later candidates of the last word are discarded.
+    The indices drawn therefore depend on the seed, the block and the group
+    only, never on timing or backpressure.
+
+Jobs
+----
+
+RB walk
+    A job walks sequence-major: for sequence index ``q`` from 0 to ``nseq-1``,
+    for length index ``l`` from 0 to ``nlen-1``, one block of ``shots`` shots
+    with length ``m = len[l]``. Every shot runs every enabled group.
+
+Interleaving
+    With interleaving on, the interleaved Clifford ``G`` is played after each
+    random Clifford. The running product is ``R_0 = I`` and ``R_i = F_i
+    R_(i-1)`` with ``F_i = G C_i`` (``F_i = C_i`` without interleaving). The
+    recovery is ``inv(R_m)``. Each group plays ``C1, (G), C2, (G), ..., Cm,
+    (G), recovery``, whose product is the identity.
+
+Assignment jobs
+    An assignment job prepares basis states. For round ``q`` from 0 to
+    ``nseq-1`` it plays one block of ``shots`` shots for each prepared state
+    ``j`` in turn: ``j`` in 0..1 in single-qubit assignment, 0..3 in two-qubit
+    assignment. The block's sequence index is ``q``, its length index ``j``
+    and its length 0. A single-qubit group gets an X180 when ``j = 1``; a
+    pair gets an X180 on its first qubit when ``j[0]`` is 1 and on its second
+    when ``j[1]`` is 1. The length list and the interleaving fields are not
+    used. Counts go into the group's assignment matrix at ``[j][read]``,
+    with ``read`` the state bit (single qubit) or ``s_first + 2 s_second``
+    (pair).
+
+Two-qubit modes
+    Two-qubit RB runs pairs with the two-qubit representation above; its
+    emission, timeline and records follow the same rules as single-qubit RB.
+
+Timeline
+--------
+
+The emitter owns the timeline. A shot is one AWG packet: its first beat has
+TUSER set and its last beat, the MEAS beat, has TLAST set. Inside a shot a
+beat is presented every cycle and the beat index ``t`` (0 at the first beat)
+advances on every accepted beat, so TREADY low pauses the timeline and the
+sequence of accepted beats never depends on stalls.
+
+Op expansion
+    Each qubit of a group gets the op list of its group's Cliffords in play
+    order. Walking the decompositions with a pending virtual Z ``p``
+    (starting at 0): an item ``(v, op)`` becomes the op with virtual Z
+    ``(p + v) mod 4`` and sets ``p = 0``; a trailing virtual Z ``u`` sets
+    ``p = (p + u) mod 4``. The MEAS slot of the qubit carries the final
+    ``p``.
+
+Op timing
+    Op durations are the registers DUR_X90 (X90 and Y90), DUR_X180 and DUR_CZ,
+    from 4 to 255 cycles. A qubit's first op starts at ``t = 0`` and each
+    later op starts at the beat after its previous op ends, so an op started
+    at ``t`` with duration ``D`` frees the qubit at ``t + D``. A CZ starts
+    when both of its qubits are free. The slot of a qubit holds its op only
+    in the beat where the op starts; every other slot is NOP with virtual Z 0
+    and partner 0. A CZ is written into both slots, each naming the other
+    qubit as partner; every other op has partner 0.
+
+Measure
+    A group ends when its last op frees its qubits (at 0 if it has no op).
+    The MEAS beat is at ``t_M``, the largest end over the enabled groups, and
+    carries MEAS in the slot of every enabled qubit. The shot is ``t_M + 1``
+    beats long. An assignment shot with no X180 has ``t_M = 0``, so TUSER and
+    TLAST are on one beat.
+
+Late ops
+    If a qubit is free while its next op has not reached the emitter, the
+    slot stays NOP and the op starts in the beat after it arrives. The late
+    op counter and the sticky LATE error bit record it. With op durations of
+    4 cycles or more, the generation path of the design keeps the queues
+    ahead of the timeline, so a late op is not expected.
+
+Readout window
+    Let ``T_M`` be the cycle of the MEAS beat's handshake. Window beat ``n``
+    (0 to ``N-1``, with ``N`` = RO_BEATS, 1 to 1,024) is the ADC beat at
+    cycle ``T_M + RO_DELAY + n``. The window closes after its last beat at
+    ``T_L = T_M + RO_DELAY + N - 1``. A cycle of the window with
+    ``adc_valid`` low is a missing beat: it is integrated as six zero
+    samples, counted in ADC_MISSING, sets the sticky ADC error bit and marks
+    the readout invalid. The window never stretches, so an ADC that stops
+    cannot hang the engine. ADC beats outside a window are dropped. Only one
+    window is open at a time.
+
+Active reset
+    With active reset enabled for the job, every shot is followed by one reset
+    beat, a one-beat packet with TUSER low and TLAST high. It is presented in
+    cycle ``T_L + 24`` (the feedback latency) and holds X180 in the slot of
+    each enabled qubit that read 1, NOP elsewhere. For an invalid readout it
+    holds NOP in every slot. A reset beat delayed by TREADY goes out when
+    TREADY rises.
+
+Holdoff
+    One holdoff timer gates every shot start. It counts the cycles elapsed
+    since the last end event and compares them with the delay of that event,
+    read from its register at the time of the comparison. The end events are:
+
+    - window close (no active reset): cycle ``T_L + 1``, delay REP_DELAY;
+    - reset beat handshake at cycle ``T_R`` (active reset): cycle ``T_R +
+      DUR_X180``, delay SETTLE for a valid readout and REP_DELAY for an
+      invalid one;
+    - abort: the cycle the abort takes effect, delay REP_DELAY;
+    - ``rst_n`` released: the first cycle out of reset, delay REP_DELAY.
+
+    The timer keeps counting while the engine is idle. A shot's first beat
+    is presented no earlier than ``E + delay``.
+
+Shot start
+    The first beat of a shot is presented in the first cycle in which the
+    holdoff has elapsed, the shot's result reservation has been granted
+    (see Results), and the op queue of every enabled qubit holds 16 ops or
+    all of its ops for the shot. With TREADY high, the result stream ready
+    and a delay of at least 128 cycles, the later conditions hold by the time
+    the holdoff elapses, so the shot starts exactly at ``E + delay``. The
+    first shot of a job started on an idle engine starts no later than 128
+    cycles after the job was pushed, or at ``E + delay``, whichever is later.
+    Between shots TVALID is low.
+
+Readout
+-------
+
+Demodulation
+    For tone ``q`` with frequency tuning word ``FTW_q`` and phase offset
+    ``PH_q`` (registers, 32 bits), lane ``k`` (0 to 5, lane 0 earliest) of
+    window beat ``n`` has phase ``theta = 2 pi ((PH_q + (6n + k) FTW_q) mod
+    2^32) / 2^32``. The phase restarts at every window, and a wrap between
+    two lanes of one beat is the normal case. With ``x`` the sample (12-bit
+    two's complement) and ``W_n = (wi_n + j wq_n) / 2^15`` the weight of
+    entry ``n`` of tone ``q`` (16-bit two's complement components), the
+    integrated readout is
+
+    ``I + jQ = 2^15 sum_n W_n sum_k x_(n,k) exp(-j theta_(n,k))``
+
+    expressed in accumulator units (ACC_FRAC = 15 fractional bits of a
+    sample LSB) and held in 40-bit two's complement I and Q. An accumulator
+    that would leave the 40-bit range saturates and sets the sticky SATURATE
+    error bit.
+
+Full scale and accuracy
+    Full scale is the magnitude of a tone of amplitude 2,047 LSB demodulated
+    at its own frequency with weight ``(32767 + 0j) / 2^15`` over 1,000
+    beats: ``FS = 2^15 x 3 x 2047 x 1000 x 32767 / 32768``. The design's I and
+    Q are each within ``2^-14 FS`` of the double-precision value of the
+    formula above for every window of up to 1,024 beats and every input. The
+    share of that budget taken by phasor quantization, mix rounding, weight
+    rounding and accumulation is given under Demodulator.
+
+Discriminator
+    For tone ``q`` with coefficients ``cI_q``, ``cQ_q`` (16-bit signed) and
+    threshold ``T_q`` (32-bit signed), let ``I' = I >>> 16`` and ``Q' = Q >>>
+    16`` (arithmetic, 24 bits). The state is 1 (excited) exactly when
+    ``cI I' + cQ Q' >= T_q 2^9``, computed without rounding. Every readout
+    updates the last-readout I/Q registers of every tone.
+
+Survival
+    A single-qubit group survives a valid readout when its qubit reads 0; a
+    pair survives when both qubits read 0. An invalid readout counts as
+    missed and is left out of shots, survived and failed, so every block
+    record has ``survived + failed = shots``.
+
+Results
+-------
+
+Records
+    At the last shot of a block, every enabled group writes a block record
+    in group order. An assignment job writes one assignment record per
+    enabled group, in group order, after its last shot. Every job ends with
+    one job-end record that gives its status and the number of shots
+    started. All records of a job come before any record of the next job.
+
+Reservation
+    Before a shot starts it reserves room in the result FIFO for its worst
+    case as if it were the last shot of its job under abort: the records of
+    every enabled group plus one job-end record. The FIFO holds 64 beats,
+    twice the largest such burst (29 beats, two-qubit assignment on four
+    pairs). A beat written into the FIFO spends one reserved beat; what a
+    shot does not use returns when its readout has been counted; a beat's
+    space returns at its handshake on the result stream.
+
+Abort and reset
+---------------
+
+Abort
+    Writing the ABORT bit acts on shots. The shot whose first beat has been
+    presented finishes with its MEAS beat, readout and reset beat. A window
+    open when the abort takes effect is closed at once and its readout is
+    invalid. Every shot issued but not started is flushed from the
+    randomizer, the algebra and the op queues, so nothing reaches the next
+    job. A job that still had shots to start is aborted: if it started
+    shots, its partial block records (or its assignment records) go out
+    with the aborted flag, and it gets a job-end record with status aborted.
+    Every queued job is dropped and gets a job-end record with status
+    aborted and zero shots, in job order. A dropped job keeps its queue
+    entry until its job-end record has been written, that record waits for
+    room in the result FIFO, and no later shot starts before then. An abort
+    while idle only restarts the holdoff. An abort written while an earlier
+    one is still unwinding has no further effect.
+
+Reset
+    While ``rst_n`` is low no port accepts a transfer: AWREADY, WREADY and
+    ARREADY are low, BVALID, RVALID and both TVALIDs are low. Every register
+    returns to its default, the job queue and result FIFO empty, in-flight
+    shots and readouts are discarded, and the weight memories keep their
+    contents. The consumer of the result stream shares ``rst_n``, so a record
+    cut by reset is discarded on both sides. The first cycle after reset
+    accepts transfers normally, and the holdoff starts a full REP_DELAY then.
+
+Unit notes
+----------
+
+The sections below record the microarchitecture choices that set figures
+visible at the ports.
+
+Randomizer
+    To be completed with the randomizer.
+
+Demodulator
+    To be completed with the demodulator.

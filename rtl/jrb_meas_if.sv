@@ -1,0 +1,11 @@
+// Measure trigger to the demodulator and window end back to the emitter.
+interface jrb_meas_if;
+  import jrb_pkg::*;
+
+  logic meas;  // pulse: cycle of the MEAS beat handshake
+  tag_t tag;
+  logic win_end;  // pulse: cycle of the last window beat, or of a forced close
+
+  modport emit(output meas, output tag, input win_end);
+  modport demod(input meas, input tag, output win_end);
+endinterface
