@@ -4,7 +4,7 @@ interface jrb_meas_if;
 
   logic meas;  // pulse: cycle of the MEAS beat handshake
   tag_t tag;
-  logic win_end;  // pulse: cycle of the last window beat, or of a forced close
+  logic win_end;  // pulse: cycle after the last window beat, or after a forced close
 
   modport emit(output meas, output tag, input win_end);
   modport demod(input meas, input tag, output win_end);

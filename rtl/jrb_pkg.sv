@@ -57,12 +57,15 @@ package jrb_pkg;
   localparam int unsigned REP_W = 32;
   localparam int unsigned SETTLE_W = 16;
   localparam int unsigned FB_LATENCY = 24;  // last window beat to reset beat, cycles
+  localparam int unsigned DEMOD_LATENCY_MAX = 14;  // last window beat to I/Q valid
+  localparam int unsigned DISC_LATENCY_MAX = 6;  // I/Q valid to state valid
   localparam int unsigned OPQ_DEPTH = 16;
   localparam int unsigned EMIT_IN_DEPTH = 4;  // Clifford credits per group
 
   // RESULTS
   localparam int unsigned RESQ_DEPTH = 64;
   localparam int unsigned RESQ_CNT_W = 7;
+  localparam int unsigned RES_BEATS_W = 7;
   localparam int unsigned REC_BLOCK_BEATS = 2;
   localparam int unsigned REC_ASSIGN1_BEATS = 3;
   localparam int unsigned REC_ASSIGN2_BEATS = 7;

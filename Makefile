@@ -1,0 +1,45 @@
+# Jewelry-RB build and test
+SHELL := /bin/bash
+BUILD ?= build
+
+include tools/flow.mk
+
+# shipped builds: each rtl/NAME.f has top module NAME
+BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
+
+TESTS :=
+KNOWN_FAIL :=
+-include $(sort $(wildcard dv/*/tests.mk))
+
+.PHONY: all lint test elab clean
+
+all: lint test elab
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint $$b"; \
+	  verilator --lint-only -Wall --timing rtl/lint.vlt -f rtl/$$b.f --top-module $$b; \
+	  slang -q -f rtl/$$b.f --top $$b; \
+	done
+
+# one test: make run-NAME
+run-%:
+	@$(SIM_TEST) $(BUILD)/test/$*.log $($*_TOP) "$($*_DUT)" $(or $($*_SEED),1) $($*_ARGS) \
+	  && echo "pass $*" || { echo "FAIL $* (see $(BUILD)/test/$*.log)"; exit 1; }
+
+test:
+	@pass=0; fail=0; known=0; \
+	for t in $(TESTS); do \
+	  if $(MAKE) -s --no-print-directory run-$$t; then pass=$$((pass+1)); \
+	  elif [[ " $(KNOWN_FAIL) " == *" $$t "* ]]; then known=$$((known+1)); echo "known issue: $$t"; \
+	  else fail=$$((fail+1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$known -eq 0 ] || echo "$$known known failing (listed in README.rst)"; \
+	[ $$((pass+fail+known)) -gt 0 ] && [ $$fail -eq 0 ]
+
+elab:
+	$(call ELAB,jrb_top,rtl/jrb_top.f)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,25 @@
+rtl/jrb_pkg.sv
+rtl/jrb_job_if.sv
+rtl/jrb_rcmd_if.sv
+rtl/jrb_flush_if.sv
+rtl/jrb_idx_if.sv
+rtl/jrb_cliff_if.sv
+rtl/jrb_shot_if.sv
+rtl/jrb_res_if.sv
+rtl/jrb_rec_if.sv
+rtl/jrb_jobend_if.sv
+rtl/jrb_meas_if.sv
+rtl/jrb_iq_if.sv
+rtl/jrb_state_if.sv
+rtl/jrb_wt_if.sv
+rtl/jrb_status_if.sv
+rtl/jrb_ram_sp.sv
+rtl/jrb_host.sv
+rtl/jrb_ctrl.sv
+rtl/jrb_rand.sv
+rtl/jrb_cliff1.sv
+rtl/jrb_emit.sv
+rtl/jrb_demod.sv
+rtl/jrb_disc.sv
+rtl/jrb_stats.sv
+rtl/jrb_top.sv
