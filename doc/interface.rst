@@ -122,16 +122,30 @@ transfer, and READY may depend on VALID.
 
 AXI4-Lite
     The slave takes one write and one read at a time. It accepts AW and W in
-    either order or together and answers with B after both. A write takes
-    effect in the cycle its B response is presented. A read returns the
-    register value of the cycle after AR is accepted; reads of the weight
-    window return after the memory read (a few cycles). A read and a write in
-    the same cycle are both served; the order between them is free. Writes
-    honor WSTRB byte lanes; a pulse bit acts when its byte lane is strobed.
+    either order or together. B is presented 3 cycles after the later of the
+    two handshakes, and the write takes effect in that cycle. RVALID comes 3
+    cycles after the AR handshake with the register value of the cycle after
+    it. A weight read takes about 8 cycles and a weight write about 9. A new
+    AW, W or AR is accepted from the cycle after the B or R handshake. A read
+    and a write in the same cycle are both served, and the order between them
+    is free. Writes honor WSTRB byte lanes, and a pulse bit acts when its byte
+    lane is strobed.
+
+Status timing
+    STATUS.BUSY follows the engine one cycle late, and the sequencer sees a
+    pushed job one cycle after B. The counters are read through an input
+    register, and ERR.LATE, MISSED and ADC are set two cycles after their
+    counter changes. IRQ_STATUS.error is set by every event that sets an ERR
+    bit, even if the bit was already set; a set and a W1C clear of one bit in
+    the same cycle leave it set. ``irq`` follows IRQ_STATUS and IRQ_MASK one
+    cycle later. A PUSH waits for a weight read in flight, and a weight access
+    that meets a PUSH in the same cycle is ordered after it and refused with
+    BUSY.
 
 Result stream
-    TVALID stays high through a record once its first beat is presented.
-    TLAST marks the last beat of each record.
+    A record is presented only once all of its beats are in the FIFO, and
+    TVALID stays high through the record. TLAST marks the last beat of each
+    record. The 64-beat capacity includes the output register.
 
 AWG stream
     Inside a shot TVALID is high in every cycle from the TUSER beat to the
@@ -240,7 +254,7 @@ Records are fixed-length sequences of 64-bit beats. Fields not listed are 0.
      - aborted
    * - 0
      - 47:40
-     - missed readouts (saturating at 255)
+     - missed readouts of the job, saturating at 255 in the record
    * - 1 ..
      - all
      - counts: the concatenation ``{count[K-1], ..., count[0]}`` of 24-bit
@@ -477,11 +491,17 @@ A descriptor is bad when: the mode is RB2 (two-qubit RB is not available in
 this release); the group mask is 0; in a pair mode a mask bit above 3 is
 set; the number of lengths is 0 or above 16 (RB modes); a used length is 0
 or above 4,096 (RB modes); the sequence count is 0 or above 256; the shot
-count is 0; interleaving is on with an index of 24 or more (RB1); two
-enabled groups use the same physical qubit.
+count is 0; interleaving is on with an index of 24 or more (RB1) or of
+11,520 or more (RB2); two enabled groups use the same physical qubit, or the
+two qubits of an enabled pair are the same.
 
-The CTRL write that holds both PUSH and ABORT does the abort first, then the
-push.
+The checks are made in the order ADDR, BUSY, RANGE, then the PUSH checks; a
+PUSH that is both over the limit and bad sets OVERFLOW and DESC together. The
+range check applies to the whole 32-bit word after the strobed bytes are
+merged. A CTRL write that holds both PUSH and ABORT does the abort first, then
+the push; if the push is refused, the abort is not done either.
+
+Reserved bits read 0 and ignore writes. Address bits 1:0 are ignored.
 
 Meeting requests
 ----------------

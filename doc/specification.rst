@@ -138,8 +138,10 @@ Emission classes
     into the first layer: ``a1' = mul(a1, Pauli index of (x1, z1))`` and
     likewise ``b1'``. The qubits then play ``a1'``, ``b1'``, the core, and
     ``a2``, ``b2``, each single-qubit Clifford by its native decomposition.
-    A CZ ends a layer; the virtual Zs pending on a qubit are carried across
-    it, because Z commutes with CZ.
+    A CZ ends a layer. Its slots carry virtual Z 0, and the virtual Zs
+    pending on a qubit are carried across it, because Z commutes with CZ.
+    The search order is lexicographic with ``n`` most significant, and
+    ``D_j`` is bit ``j-1`` of ``D``.
 
 Random numbers
 --------------
@@ -259,8 +261,8 @@ Readout window
 Active reset
     With active reset enabled for the job, every shot is followed by one reset
     beat, a one-beat packet with TUSER low and TLAST high. It is presented in
-    cycle ``T_L + 24`` (the feedback latency) and holds X180 in the slot of
-    each enabled qubit that read 1, NOP elsewhere. For an invalid readout it
+    cycle ``T_L + 24`` (the feedback latency) and holds X180 (virtual Z 0,
+    partner 0) in the slot of each enabled qubit that read 1, NOP elsewhere. For an invalid readout it
     holds NOP in every slot. A reset beat delayed by TREADY goes out when
     TREADY rises.
 
@@ -315,7 +317,10 @@ Full scale and accuracy
     at its own frequency with weight ``(32767 + 0j) / 2^15`` over 1,000
     beats: ``FS = 2^15 x 3 x 2047 x 1000 x 32767 / 32768``. The design's I and
     Q are each within ``2^-14 FS`` of the double-precision value of the
-    formula above for every window of up to 1,024 beats and every input. The
+    formula above for every window of up to 1,024 beats that does not
+    saturate. Adversarial inputs (all six lanes at -2,048 in phase with the
+    phasor, weights of magnitude sqrt(2)) can pass 2^39 within 1,024 beats,
+    so saturation is reachable but not by a tone of full-scale amplitude. The
     share of that budget taken by phasor quantization, mix rounding, weight
     rounding and accumulation is given under Demodulator.
 
@@ -364,7 +369,10 @@ Abort
     shots, its partial block records (or its assignment records) go out
     with the aborted flag, and it gets a job-end record with status aborted.
     Every queued job is dropped and gets a job-end record with status
-    aborted and zero shots, in job order. A dropped job keeps its queue
+    aborted and zero shots, in job order. If the shot that finishes was the
+    last of its block, that block's records are written normally and no
+    partial records follow. A job all of whose shots had started when the
+    abort took effect completes normally with status done. A dropped job keeps its queue
     entry until its job-end record has been written, that record waits for
     room in the result FIFO, and no later shot starts before then. An abort
     while idle only restarts the holdoff. An abort written while an earlier
