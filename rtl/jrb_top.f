@@ -14,6 +14,12 @@ rtl/jrb_state_if.sv
 rtl/jrb_wt_if.sv
 rtl/jrb_status_if.sv
 rtl/jrb_ram_sp.sv
+rtl/jrb_host_axil.sv
+rtl/jrb_host_regs.sv
+rtl/jrb_host_desc.sv
+rtl/jrb_host_jobq.sv
+rtl/jrb_host_wt.sv
+rtl/jrb_host_resq.sv
 rtl/jrb_host.sv
 rtl/jrb_ctrl.sv
 rtl/jrb_rand.sv

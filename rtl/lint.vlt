@@ -1,1 +1,9 @@
 `verilator_config
+
+// "abort" is an ordinary signal name in SystemVerilog; the warning concerns
+// the generated C++ only, and Verilator renames it there.
+lint_off -rule SYMRSVDWORD -file "*/jrb_*_if.sv" -match "*abort*"
+
+// The package holds the project's named limits; a build that uses part of the
+// block does not read every one of them.
+lint_off -rule UNUSEDPARAM -file "*/jrb_pkg.sv"
