@@ -350,8 +350,8 @@ module jrb_host_regs
       wd_weight      <= is_weight(wr_addr);
       wd_calibration <= is_calibration(wr_addr);
       wd_range_bad   <= range_bad;
-      wd_push        <= wr_word == REG_CTRL && wr_strb[0] && wr_data[0];
-      wd_abort       <= wr_word == REG_CTRL && wr_strb[0] && wr_data[1];
+      wd_push        <= !is_weight(wr_addr) && wr_word == REG_CTRL && wr_strb[0] && wr_data[0];
+      wd_abort       <= !is_weight(wr_addr) && wr_word == REG_CTRL && wr_strb[0] && wr_data[1];
     end
   end
 

@@ -1,4 +1,5 @@
 rtl/jrb_pkg.sv
+rtl/jrb_cliff1_tables_pkg.sv
 rtl/jrb_job_if.sv
 rtl/jrb_rcmd_if.sv
 rtl/jrb_flush_if.sv
@@ -22,9 +23,24 @@ rtl/jrb_host_wt.sv
 rtl/jrb_host_resq.sv
 rtl/jrb_host.sv
 rtl/jrb_ctrl.sv
+rtl/jrb_rand_seed.sv
+rtl/jrb_rand_fifo.sv
+rtl/jrb_rand_lane.sv
 rtl/jrb_rand.sv
+rtl/jrb_cliff1_group.sv
 rtl/jrb_cliff1.sv
+rtl/jrb_emit_fold.sv
+rtl/jrb_emit_expand.sv
+rtl/jrb_emit_opq.sv
+rtl/jrb_emit_holdoff.sv
+rtl/jrb_emit_timeline.sv
 rtl/jrb_emit.sv
+rtl/jrb_demod_phasor.sv
+rtl/jrb_demod_mix.sv
+rtl/jrb_demod_lanesum.sv
+rtl/jrb_demod_prefetch.sv
+rtl/jrb_demod_acc.sv
+rtl/jrb_demod_window.sv
 rtl/jrb_demod.sv
 rtl/jrb_disc.sv
 rtl/jrb_stats.sv
