@@ -1,0 +1,501 @@
+module tb;
+  import jrb_tb_pkg::*;
+  import jrb_model_dpi::*;
+
+  // CLOCK, RESET AND CYCLE COUNT
+  logic   clk = 0;
+  logic   rst_n = 0;
+  longint cycle = 0;
+  longint watchdog_limit = 400000;
+  longint abort_cycle = -1;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic          s_axil_awvalid;
+  logic          s_axil_awready;
+  logic   [15:0] s_axil_awaddr;
+  logic   [ 2:0] s_axil_awprot;
+  logic          s_axil_wvalid;
+  logic          s_axil_wready;
+  logic   [31:0] s_axil_wdata;
+  logic   [ 3:0] s_axil_wstrb;
+  logic          s_axil_bvalid;
+  logic          s_axil_bready;
+  logic   [ 1:0] s_axil_bresp;
+  logic          s_axil_arvalid;
+  logic          s_axil_arready;
+  logic   [15:0] s_axil_araddr;
+  logic   [ 2:0] s_axil_arprot;
+  logic          s_axil_rvalid;
+  logic          s_axil_rready;
+  logic   [31:0] s_axil_rdata;
+  logic   [ 1:0] s_axil_rresp;
+  logic          m_axis_res_tvalid;
+  logic          m_axis_res_tready;
+  logic   [63:0] m_axis_res_tdata;
+  logic          m_axis_res_tlast;
+  logic          m_axis_awg_tvalid;
+  logic          m_axis_awg_tready;
+  logic   [63:0] m_axis_awg_tdata;
+  logic          m_axis_awg_tuser;
+  logic          m_axis_awg_tlast;
+  logic          adc_valid;
+  logic   [71:0] adc_data;
+  logic          irq;
+
+  // PLANT READOUT REPORTS
+  logic          ro_done;
+  logic          ro_invalid;
+  logic   [ 7:0] ro_states;
+  logic   [ 7:0] ro_mask;
+  longint        ro_meas_cycle;
+  longint        ro_last_cycle;
+
+  jrb_top u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (s_axil_awprot),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (s_axil_arprot),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .m_axis_res_tvalid(m_axis_res_tvalid),
+      .m_axis_res_tready(m_axis_res_tready),
+      .m_axis_res_tdata (m_axis_res_tdata),
+      .m_axis_res_tlast (m_axis_res_tlast),
+      .m_axis_awg_tvalid(m_axis_awg_tvalid),
+      .m_axis_awg_tready(m_axis_awg_tready),
+      .m_axis_awg_tdata (m_axis_awg_tdata),
+      .m_axis_awg_tuser (m_axis_awg_tuser),
+      .m_axis_awg_tlast (m_axis_awg_tlast),
+      .adc_valid        (adc_valid),
+      .adc_data         (adc_data),
+      .irq              (irq)
+  );
+
+  jrb_tb_axil u_axil (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  jrb_tb_res_mon u_res (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .tvalid(m_axis_res_tvalid),
+      .tready(m_axis_res_tready),
+      .tdata (m_axis_res_tdata),
+      .tlast (m_axis_res_tlast)
+  );
+
+  jrb_tb_awg_mon u_awg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .tvalid(m_axis_awg_tvalid),
+      .tready(m_axis_awg_tready),
+      .tdata (m_axis_awg_tdata),
+      .tuser (m_axis_awg_tuser),
+      .tlast (m_axis_awg_tlast)
+  );
+
+  jrb_plant u_plant (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .awg_tvalid   (m_axis_awg_tvalid),
+      .awg_tready   (m_axis_awg_tready),
+      .awg_tdata    (m_axis_awg_tdata),
+      .awg_tuser    (m_axis_awg_tuser),
+      .awg_tlast    (m_axis_awg_tlast),
+      .abort_cycle  (abort_cycle),
+      .adc_valid    (adc_valid),
+      .adc_data     (adc_data),
+      .ro_done      (ro_done),
+      .ro_invalid   (ro_invalid),
+      .ro_states    (ro_states),
+      .ro_mask      (ro_mask),
+      .ro_meas_cycle(ro_meas_cycle),
+      .ro_last_cycle(ro_last_cycle)
+  );
+
+  jrb_tb_sb u_sb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .awg_tvalid   (m_axis_awg_tvalid),
+      .awg_tready   (m_axis_awg_tready),
+      .awg_tdata    (m_axis_awg_tdata),
+      .awg_tuser    (m_axis_awg_tuser),
+      .awg_tlast    (m_axis_awg_tlast),
+      .ro_done      (ro_done),
+      .ro_invalid   (ro_invalid),
+      .ro_states    (ro_states),
+      .ro_mask      (ro_mask),
+      .ro_meas_cycle(ro_meas_cycle),
+      .ro_last_cycle(ro_last_cycle)
+  );
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle >= watchdog_limit) begin
+      $display("TEST FAILED: watchdog expired at cycle %0d", cycle);
+      $error("watchdog expired");
+      $finish;
+    end
+  end
+
+  // TEST STATE
+  cal_t        cal;
+  int          test_errors;
+  int          checks;
+  string       test_name;
+  int unsigned seed;
+
+  function automatic void check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      $error("test: cycle %0d: %s", cycle, what);
+      test_errors++;
+    end
+  endfunction
+
+  // RESET
+  task automatic apply_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 0;
+    u_axil.idle();
+    u_plant.discard();
+    abort_cycle = -1;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  // CALIBRATION
+  function automatic cal_t default_cal();
+    cal_t value;
+    value.dur_x90 = 4;
+    value.dur_x180 = 6;
+    value.dur_cz = 16;
+    value.ro_delay = 8;
+    value.ro_beats = 24;
+    value.rep_delay = 200;
+    value.settle = 140;
+    return value;
+  endfunction
+
+  // Tone q sits on an exact bin of the window, so the tones do not leak into each other.
+  function automatic int unsigned tone_ftw(input int q, input int unsigned beats);
+    real cycles_per_sample;
+    cycles_per_sample = real'(5 + 7 * q) / real'(6 * beats);
+    return int'(longint'(cycles_per_sample * 4294967296.0));
+  endfunction
+
+  task automatic write_cal_registers(input cal_t value);
+    int coef;
+    int thresh;
+    u_axil.write_ok(REG_REP_DELAY, value.rep_delay);
+    u_axil.write_ok(REG_SETTLE, value.settle);
+    u_axil.write_ok(REG_DUR_X90, value.dur_x90);
+    u_axil.write_ok(REG_DUR_X180, value.dur_x180);
+    u_axil.write_ok(REG_DUR_CZ, value.dur_cz);
+    u_axil.write_ok(REG_RO_DELAY, value.ro_delay);
+    u_axil.write_ok(REG_RO_BEATS, value.ro_beats);
+    u_plant.set_readout(value.ro_delay, value.ro_beats, longint'(value.rep_delay));
+    for (int q = 0; q < 8; q++) begin
+      int unsigned ftw = tone_ftw(q, value.ro_beats);
+      int unsigned phase = 32'h1000_0000 * q + 32'h0123_4567;
+      u_plant.set_tone(q, ftw, phase);
+      u_plant.calibrate(q, coef, thresh);
+      u_axil.write_ok(REG_NCO_FTW0 + 16'(4 * q), ftw);
+      u_axil.write_ok(REG_NCO_PHASE0 + 16'(4 * q), phase);
+      u_axil.write_ok(REG_DISC_COEF0 + 16'(4 * q), coef);
+      u_axil.write_ok(REG_DISC_THRESH0 + 16'(4 * q), thresh);
+    end
+    cal = value;
+    u_sb.cal = value;
+  endtask
+
+  task automatic write_weights(input int unsigned beats);
+    for (int q = 0; q < 8; q++)
+      for (int n = 0; n < int'(beats); n++)
+        u_axil.write_ok(REG_WEIGHT0 + 16'(32'h1000 * q + 4 * n), 32'h0000_7FFF);
+  endtask
+
+  task automatic setup(input cal_t value);
+    write_cal_registers(value);
+    write_weights(value.ro_beats);
+    $display("[%0d] calibrated: readout margin %.1f sigma on tone 0", cycle, u_plant.margin(0));
+  endtask
+
+  // JOBS
+  task automatic stage(input job_desc_t job);
+    u_axil.write_ok(REG_JOB_MODE, job_mode_word(job));
+    u_axil.write_ok(REG_JOB_ILV, job.ilv_idx);
+    u_axil.write_ok(REG_JOB_QMAP, job.qmap);
+    u_axil.write_ok(REG_JOB_NLEN, job.nlen);
+    u_axil.write_ok(REG_JOB_NSEQ, job.nseq);
+    u_axil.write_ok(REG_JOB_SHOTS, job.shots);
+    u_axil.write_ok(REG_JOB_SEED_LO, job.seed_lo);
+    u_axil.write_ok(REG_JOB_SEED_HI, job.seed_hi);
+    for (int i = 0; i < 16; i++) u_axil.write_ok(REG_JOB_LEN0 + 16'(4 * i), job.len[i]);
+  endtask
+
+  task automatic push_only(input job_desc_t job, input logic [1:0] expected);
+    logic [1:0] resp;
+    u_axil.write(REG_CTRL, 32'h1, 4'h1, resp);
+    check(resp === expected, $sformatf(
+          "PUSH of job %0d answered %0d, expected %0d", job.job_id, resp, expected));
+    if (resp === RESP_OKAY) u_sb.add_job(job, u_axil.b_cycle);
+  endtask
+
+  task automatic push(input job_desc_t job);
+    stage(job);
+    push_only(job, RESP_OKAY);
+  endtask
+
+  task automatic abort();
+    logic [1:0] resp;
+    u_axil.write(REG_CTRL, 32'h2, 4'h1, resp);
+    check(resp === RESP_OKAY, $sformatf("ABORT answered %0d", resp));
+    abort_cycle = u_axil.b_cycle;
+    u_sb.note_abort(u_axil.b_cycle);
+    $display("[%0d] abort took effect in cycle %0d", cycle, u_axil.b_cycle);
+  endtask
+
+  // Waits for every known job to finish and for every expected record.
+  task automatic wait_done(input longint limit);
+    longint start = cycle;
+    logic [31:0] status;
+    while (!(u_sb.idle() && u_sb.expected_records.size() == 0) && cycle - start < limit)
+      @(posedge clk);
+    check(u_sb.idle(), $sformatf("jobs still running after %0d cycles", limit));
+    if (!u_sb.idle()) bail("the engine did not finish");
+    repeat (40) @(posedge clk);
+    u_axil.read_ok(REG_STATUS, status);
+    check(status[STATUS_BUSY] == 0, $sformatf("STATUS 0x%0h busy after the last record", status));
+  endtask
+
+  task automatic wait_state(input int wanted, input int min_beats, input longint limit);
+    longint start = cycle;
+    while (!(u_sb.state == wanted && u_sb.beat_index >= min_beats) && cycle - start < limit)
+      @(posedge clk);
+    check(u_sb.state == wanted, $sformatf("state %0d not reached in %0d cycles", wanted, limit));
+  endtask
+
+  task automatic clear_errors();
+    u_axil.write_ok(REG_ERR, 32'hFFFF_FFFF);
+    u_axil.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic expect_err(input int bit_index, input string what);
+    logic [31:0] err;
+    u_axil.read_ok(REG_ERR, err);
+    check(err == (32'h1 << bit_index), $sformatf(
+          "%s: ERR 0x%0h, expected bit %0d alone", what, err, bit_index));
+    u_axil.write_ok(REG_ERR, err);
+  endtask
+
+  function automatic job_desc_t rb_job(input int id, input int unsigned mask, input int nlen,
+                                       input int nseq, input int shots);
+    job_desc_t job = default_job();
+    job.job_id = id;
+    job.mask = mask;
+    job.nlen = nlen;
+    job.nseq = nseq;
+    job.shots = shots;
+    job.seed_lo = seed * 32'h9E37_79B9 + id;
+    job.seed_hi = 32'hC0DE_0000 | id;
+    for (int i = 0; i < nlen; i++) job.len[i] = 1 + 3 * i * i;
+    return job;
+  endfunction
+
+  // REGISTER HEADER
+  import "DPI-C" function int jrb_tb_header_count();
+  import "DPI-C" function int unsigned jrb_tb_header_value(input int i);
+
+  function automatic void check_header();
+    int unsigned expected[$] = '{
+        REG_ID,
+        REG_VERSION,
+        REG_CTRL,
+        REG_STATUS,
+        REG_ERR,
+        REG_IRQ_STATUS,
+        REG_IRQ_MASK,
+        REG_JOB_MODE,
+        REG_JOB_ILV,
+        REG_JOB_QMAP,
+        REG_JOB_NLEN,
+        REG_JOB_NSEQ,
+        REG_JOB_SHOTS,
+        REG_JOB_SEED_LO,
+        REG_JOB_SEED_HI,
+        REG_JOB_LEN0,
+        REG_JOB_LEN0 + 60,
+        REG_DUR_X90,
+        REG_DUR_X180,
+        REG_DUR_CZ,
+        REG_RO_DELAY,
+        REG_RO_BEATS,
+        REG_REP_DELAY,
+        REG_SETTLE,
+        REG_NCO_FTW0,
+        REG_NCO_FTW0 + 28,
+        REG_NCO_PHASE0,
+        REG_NCO_PHASE0 + 28,
+        REG_DISC_COEF0,
+        REG_DISC_COEF0 + 28,
+        REG_DISC_THRESH0,
+        REG_DISC_THRESH0 + 28,
+        REG_LATE_OPS,
+        REG_AWG_STALLS,
+        REG_ADC_MISSING,
+        REG_MISSED_READOUTS,
+        REG_RO_I_LO0,
+        REG_RO_I_LO0 + 16 * 7 + 4,
+        REG_RO_I_LO0 + 16 * 3 + 8,
+        REG_RO_I_LO0 + 16 * 7 + 12,
+        REG_WEIGHT0,
+        REG_WEIGHT0 + 32'h7000 + 4 * 1023,
+        ID_VALUE,
+        VERSION_VALUE,
+        QMAP_RESET,
+        8,
+        8,
+        16,
+        64,
+        600,
+        166667,
+        100,
+        1 << CTRL_PUSH,
+        1 << CTRL_ABORT,
+        1 << STATUS_BUSY,
+        7 << 1,
+        1 << STATUS_ABORTING,
+        1 << ERR_DESC,
+        1 << ERR_OVERFLOW,
+        1 << ERR_BUSY,
+        1 << ERR_RANGE,
+        1 << ERR_ADDR,
+        1 << ERR_LATE,
+        1 << ERR_MISSED,
+        1 << ERR_SATURATE,
+        1 << ERR_ADC,
+        3,
+        1 << 2,
+        1 << 3,
+        8'hFF << 8,
+        8'hFF << 16
+    };
+    check(
+        jrb_tb_header_count() == expected.size(), $sformatf(
+        "register header list has %0d values, the bench %0d", jrb_tb_header_count(), expected.size()
+        ));
+    foreach (expected[i])
+    check(jrb_tb_header_value(i) == expected[i], $sformatf(
+          "register header value %0d is 0x%0h, the interface document gives 0x%0h",
+          i,
+          jrb_tb_header_value(
+              i
+          ),
+          expected[i]
+          ));
+  endfunction
+
+  // Ends a test that cannot go on.
+  task automatic bail(input string why);
+    $display("[%0d] stopping the test: %s", cycle, why);
+    u_sb.final_check();
+    report();
+    $finish;
+  endtask
+
+  `include "jrb_tb_tests.svh"
+
+  // MAIN
+  initial begin
+    test_errors = 0;
+    checks = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "top_rb1_e2e";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 400000;
+    u_plant.configure(int'(seed), 0.0, 200.0, 40.0);
+    check(jrb_selftest(0) == 0, "reference model self-test failed");
+    check_header();
+    cal = default_cal();
+    u_sb.cal = cal;
+    apply_reset(8);
+    u_sb.verbose = $test$plusargs("VERBOSE");
+    run_test(test_name);
+    u_sb.final_check();
+    report();
+    $finish;
+  end
+
+  task automatic report();
+    int errors;
+    errors = test_errors + u_sb.errors + u_axil.errors + u_res.errors + u_plant.errors;
+    $display(
+        "%s: %0d shots (%0d valid, %0d all ground), %0d reset beats, %0d beats and %0d record beats checked",
+        test_name, u_sb.shots_seen, u_sb.shots_valid, u_sb.shots_survived_all,
+        u_sb.reset_beats_seen, u_sb.beats_checked, u_sb.records_checked);
+    $display(
+        "%s: %0d records, %0d AWG packets, %0d stall cycles, %0d plant gates, %0d injected errors, %0d cycles",
+        test_name, u_res.records, u_awg.packets, u_awg.stall_cycles, u_plant.gates(),
+        u_plant.injected(), cycle);
+    if (u_sb.feedback_max >= 0)
+      $display(
+          "%s: feedback latency, last window beat to reset beat: %0d to %0d cycles",
+          test_name,
+          u_sb.feedback_min,
+          u_sb.feedback_max
+      );
+    if (errors == 0 && u_sb.beats_checked + u_sb.records_checked + checks == 0) begin
+      $display("TEST FAILED: %s checked nothing", test_name);
+      $error("empty test");
+    end else if (errors == 0) $display("TEST PASSED: %s", test_name);
+    else begin
+      $display("TEST FAILED: %s with %0d errors", test_name, errors);
+      $error("test failed");
+    end
+  endtask
+
+endmodule
