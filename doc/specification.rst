@@ -352,9 +352,20 @@ Reservation
     case as if it were the last shot of its job under abort: the records of
     every enabled group plus one job-end record. The FIFO holds 64 beats,
     twice the largest such burst (29 beats, two-qubit assignment on four
-    pairs). A beat written into the FIFO spends one reserved beat; what a
-    shot does not use returns when its readout has been counted; a beat's
-    space returns at its handshake on the result stream.
+    pairs). A beat written into the FIFO spends one reserved beat, and a
+    beat's space returns at its handshake on the result stream.
+
+    A shot that ends no block writes nothing, and an RB shot that ends a
+    block writes the block records of its groups and leaves one beat. The
+    last started shot of a job pays for the rest of the job's records (the
+    records of its block, the partial records of an aborted block or the
+    assignment records, and the job-end record), which is exactly its
+    reservation. Because an abort can make any shot the last one, a counted
+    shot keeps its reservation until the next readout of its job is counted,
+    or until the job's end shows that later shots were started, and only
+    then returns its unused beats. The job-end record of a dropped job is
+    written without a reservation and waits for room. An idle engine holds
+    no reservation.
 
 Abort and reset
 ---------------
@@ -398,3 +409,17 @@ Randomizer
 
 Demodulator
     To be completed with the demodulator.
+
+Discriminator
+    The discriminator is a four-stage pipeline, and a state leaves it
+    exactly 4 cycles after its I/Q. Each 16 x 24 product is formed as two
+    products split at bit 12, the four partial products of a tone are added
+    into a 41-bit projection, and the projection is compared with ``T 2^9``
+    without rounding.
+
+Statistics
+    Assignment counts are kept in one matrix bank per job queue entry, so a
+    job never counts into a bank whose records are still queued. The job-end
+    token of a job reaches statistics before the first readout of the next
+    job, because the sequencer decides a job's end when its last shot
+    starts.
