@@ -18,8 +18,9 @@ all: lint test elab
 lint:
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint $$b"; \
-	  verilator --lint-only -Wall --timing rtl/lint.vlt -f rtl/$$b.f --top-module $$b; \
-	  slang -q -f rtl/$$b.f --top $$b; \
+	  waivers=rtl/lint.vlt; [ $$b = jrb_top ] || waivers="$$waivers rtl/lint_unit.vlt"; \
+	  verilator --lint-only -Wall --timing $$waivers -f rtl/$$b.f --top-module $$b; \
+	  slang -q --allow-toplevel-iface-ports -f rtl/$$b.f --top $$b; \
 	done
 
 # one test: make run-NAME

@@ -389,7 +389,7 @@ idle (STATUS.BUSY low); a write while busy gets SLVERR and has no effect.
      - RO_DELAY
      - C
      - 64
-     - 15:0 cycles from the MEAS handshake to window beat 0
+     - 15:0 cycles from the MEAS handshake to window beat 0 (0 allowed)
    * - 0x110
      - RO_BEATS
      - C
@@ -459,7 +459,8 @@ idle (STATUS.BUSY low); a write while busy gets SLVERR and has no effect.
      - WEIGHT[q][n], n = 0..1023
      - C
      - undefined
-     - 15:0 wi, 31:16 wq of entry n of tone q
+     - 15:0 wi, 31:16 wq of entry n of tone q (memory row n/4, bits
+       32(n mod 4) + 31 : 32(n mod 4))
 
 Counters are 32 bits and wrap. Any other address is unmapped.
 
@@ -541,3 +542,9 @@ Meeting requests
        record is ready
    * - read and write in the same cycle
      - both served, order free
+   * - a readout window whose first beat comes within 16 cycles after the B
+       response of a write to NCO_FTW, NCO_PHASE, RO_BEATS or the weight
+       window, after reset, or within 13 cycles after an abort that closed a
+       window
+     - integrated as zero, marked invalid and counted as missed (the
+       demodulator refills its combined weights then)

@@ -408,7 +408,162 @@ Randomizer
     To be completed with the randomizer.
 
 Demodulator
-    To be completed with the demodulator.
+    We mix every beat with five lane rotations and one table phasor per tone.
+    Lane ``k`` of beat ``n`` has phase ``phi_n + k FTW`` with ``phi_n = PH +
+    6 n FTW``, so the readout is ``sum_n (W_n p_n) s_n`` where ``s_n = sum_k
+    x_(n,k) r_k`` is the lane sum, ``r_k = exp(-j 2 pi k FTW / 2^32)`` the
+    rotation of lane ``k`` (``r_0 = 1``) and ``p_n = exp(-j phi_n)`` the beat
+    phasor. Each tone's phasor unit computes ``r_1`` to ``r_5`` whenever the
+    tone settings change (they change only while idle) and then produces the
+    combined weight ``V_n = W_n p_n`` ahead of the samples. The path from the
+    last sample to the result therefore holds only the input register, the
+    mix, the lane sum, the weight multiply and the accumulation.
+
+    The phasor unit takes the top 11 bits of the phase to a sine and a cosine
+    table over one octant. Each table has 256 entries of 21 bits, sampled at
+    the middle of each 2^-11 turn step, so the second octant reads the same
+    tables with the index inverted. The quadrant then swaps and negates the
+    pair. A first-order correction with the residual phase (15 bits,
+    converted to radians by a constant multiply) is added, and the sum is
+    rounded once to 19 bits (scale 2^18) and saturated at ``±(2^18 - 1)``.
+    The largest phasor error is 4.3e-6 of unit magnitude, mostly the
+    saturation near ±1 (rounding alone is 2^-19 per component and the
+    second-order residual 1.2e-6).
+
+    .. list-table:: Multipliers and tables
+       :header-rows: 1
+
+       * - use
+         - per tone
+         - total
+         - operands
+       * - lane mix ``x r_k``
+         - 10
+         - 80
+         - 12 x 19
+       * - weight multiply ``s_n V_n``
+         - 4
+         - 32
+         - 22 x 20
+       * - combined weight ``W_n p_n``
+         - 4
+         - 32
+         - 16 x 19
+       * - first-order correction
+         - 2
+         - 16
+         - 16 x 22
+       * - residual phase to radians
+         - 1
+         - 8
+         - 15 bits by a constant
+       * - octant tables (one read a cycle each)
+         - 2
+         - 16
+         - 256 x 21 bits
+
+    This is 160 multipliers plus eight constant ones, where phasors computed
+    lane by lane need about 240 multipliers and 96 table reads a cycle.
+
+    .. list-table:: Word widths and rounding points
+       :header-rows: 1
+
+       * - value
+         - bits
+         - LSB
+         - rounding
+       * - ``r_k``, ``p_n``
+         - 19
+         - 2^-18
+         - nearest, once, then saturated
+       * - ``V_n``
+         - 20
+         - 2^-18
+         - nearest, once
+       * - lane products and pair sums
+         - 31, 32
+         - 2^-18 sample LSB
+         - exact
+       * - lane sum ``s_n``
+         - 22
+         - 2^-7 sample LSB
+         - nearest, once per beat
+       * - ``s_n V_n`` (I and Q)
+         - 43
+         - 2^-25 sample LSB
+         - exact
+       * - accumulator step
+         - 33
+         - 2^-15 sample LSB
+         - nearest
+       * - I and Q accumulators
+         - 40
+         - 2^-15 sample LSB
+         - saturated at every beat
+
+    The error bound below holds for any input over 1,024 beats, for each of
+    I and Q, with samples of magnitude up to 2,048 and ``|W| <= sqrt(2)``.
+    The budget ``2^-14 FS`` is 374.8 sample LSB (12,281,626 accumulator LSB).
+
+    .. list-table:: Error split against 2^-14 FS
+       :header-rows: 1
+
+       * - source
+         - bound per beat
+         - 1,024 beats (sample LSB)
+         - share
+       * - lane rotations
+         - ``5 x 2048 x sqrt(2) x 4.33e-6``
+         - 64.2
+         - 17.1%
+       * - beat phasor
+         - ``12288 x sqrt(2) x 4.33e-6``
+         - 77.0
+         - 20.6%
+       * - mix rounding (lane sum)
+         - ``2^-7``
+         - 8.0
+         - 2.1%
+       * - weight rounding (``V_n``)
+         - ``12288 x sqrt(2) x 2^-19``
+         - 33.9
+         - 9.1%
+       * - accumulation
+         - ``2^-16``
+         - 0.02
+         - 0.0%
+       * - total
+         -
+         - 183.2
+         - 48.9% (2^-15.0 FS)
+
+    The unit test ``demod_accuracy`` measures a worst error of 8.1e-6 FS
+    (2^-16.9) over 55 readouts at seed 1, and 1.4e-5 FS (2^-16.1) over seeds
+    1 to 8. It fails above ``2^-14 FS`` and also above the design bound of
+    ``2^-15 FS``.
+
+    ``iq.valid`` is asserted in cycle ``T_L + 8`` (input register, mix and
+    pair sums, lane sum, weight multiply, sum and rounding, accumulation,
+    output register), and ``meas.win_end`` in cycle ``T_L + 1``. An abort in
+    a cycle ``A`` that holds a window beat makes ``A`` the last beat, with
+    its samples not integrated, so ``win_end`` follows at ``A + 1`` and
+    ``iq.valid`` at ``A + 8``. An abort during RO_DELAY has no effect.
+
+    RO_DELAY may be 0. The combined weights of a window are computed in a
+    loop from beat 0 to RO_BEATS - 1, eight beats ahead of the samples, and
+    each weight memory row is read once for four beats. The loop restarts at
+    reset, after a weight row write, after a change of NCO_FTW, NCO_PHASE or
+    RO_BEATS, and three cycles after an abort that closed a window. A window
+    is integrated only if its first beat comes at least 10 cycles after the
+    restart (11 cycles after the weight write request). An earlier window is
+    integrated as zero and marked invalid, which the readout rules then count
+    as a missed readout. A host weight read during the refill can add up to
+    five cycles.
+
+    A weight memory row ``r`` of tone ``q`` holds entries ``4r`` to ``4r +
+    3``, entry ``4r + j`` in bits ``32j + 31 : 32j`` as ``{wq, wi}``. A read
+    request returns its row three cycles later, and a write takes effect in
+    the cycle after the request.
 
 Discriminator
     The discriminator is a four-stage pipeline, and a state leaves it
