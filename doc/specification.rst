@@ -405,7 +405,62 @@ The sections below record the microarchitecture choices that set figures
 visible at the ports.
 
 Randomizer
-    To be completed with the randomizer.
+    Each lane derives a block's start state in 33 cycles: one cycle to
+    pick up the command and 32 cycles for the eight quarter rounds, which
+    share one 32-bit adder. A lane seeds the next block as soon as its
+    first command is queued, while the lane is still generating the
+    current shot. Because the sequencer runs at most one shot ahead of
+    the emitter, no shot waits on seeding. On idle lanes we measured the
+    first index of a new block at the algebra 42 cycles after its command
+    in single-qubit RB and 48 cycles in two-qubit RB.
+
+    A lane steps at most once a cycle. The output scrambler takes two
+    stages (``s1 * 5``, then the rotation and ``* 9``, one add each), and
+    the candidate check writes the accepted indices into the lane's FIFO
+    in the third cycle. The algebra adds three more stages: the
+    interleave fold ``F = G C``, the running product, and the output
+    register. The recovery leaves in the cycle after the last random
+    Clifford of its sequence.
+
+    Every lane has an accepted-index FIFO of 20 entries. A lane steps only
+    when the FIFO count, plus ``K`` entries for each word in the
+    scrambler and ``K`` for the new word, fits in 20 (``K`` = 4 in
+    single-qubit RB and 2 in two-qubit RB). We sized it with a Markov
+    chain over the FIFO count and the two scrambler stages, with a word
+    bringing a binomial number of accepted candidates and the algebra
+    taking one index in every cycle with a nonzero count. The stationary
+    probability of an empty FIFO is the chance that the algebra starves
+    in a given cycle:
+
+    .. list-table::
+       :header-rows: 1
+
+       * - FIFO depth
+         - two-qubit (2 candidates, p = 0.703)
+         - single-qubit (4 candidates, p = 0.75)
+       * - 12
+         - 6.8e-6
+         - 3.9e-7
+       * - 16
+         - 6.9e-9
+         - 2.3e-15
+       * - 20
+         - 6.9e-12
+         - below 1e-15
+
+    Two-qubit RB, with a mean of 1.406 accepted indices a cycle, sets the
+    depth. At 20 entries the algebra starves with probability 6.9e-12 per
+    Clifford, more than two orders of magnitude below the 1e-9 target.
+
+    A shot that starts on an empty FIFO would be consumed as fast as it is
+    drawn. Its indices are therefore held until the lane first stalls on
+    room or has drawn the whole sequence, so a sequence starts from a full
+    FIFO. Between shots of a block the FIFO still holds the tail of the
+    previous shot, which covers the four cycles in which the lane reloads
+    the start state and refills the scrambler.
+
+    On a flush the entries of the kept shot are the oldest in each FIFO.
+    They stay, and every other entry is dropped in the same cycle.
 
 Demodulator
     We mix every beat with five lane rotations and one table phasor per tone.

@@ -1,0 +1,160 @@
+// Assertions on one randomizer lane and its index FIFO.
+module jrb_rand_chk
+  import jrb_pkg::*;
+#(
+    parameter int unsigned LANE = 0,
+    parameter int unsigned FIFO_DEPTH = 20,
+    parameter int unsigned ENTRY_W = 35,
+    parameter int unsigned CPTR_W = 3,
+    localparam int unsigned PTR_W = $clog2(FIFO_DEPTH),
+    localparam int unsigned CNT_W = $clog2(FIFO_DEPTH + 1)
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                flush,
+    input logic                                keep_valid,
+    input logic  [  SHOTID_W-1:0]              keep_id,
+    input logic                                out_valid,
+    input logic                                out_ready,
+    input logic  [   ENTRY_W-1:0]              out_data,
+    input logic  [     CNT_W-1:0]              fifo_count,
+    input logic  [           2:0]              wr_count,
+    input logic                                a_valid,
+    input logic                                b_valid,
+    input logic                                active,
+    input mode_e                               cur_mode,
+    input logic  [     LEN_W-1:0]              remaining,
+    input logic  [    CPTR_W-1:0]              cmd_wr,
+    input logic  [    CPTR_W-1:0]              cmd_rd,
+    input logic  [    CPTR_W-1:0]              gen_ptr,
+    input logic  [    CPTR_W-1:0]              seed_ptr,
+    input logic  [FIFO_DEPTH-1:0]              live,
+    input logic  [     PTR_W-1:0]              rptr,
+    input logic  [FIFO_DEPTH-1:0][ENTRY_W-1:0] mem
+);
+
+  // Entry layout follows the idx interface payload.
+  localparam int unsigned SHOT_LSB = ENTRY_W - SHOTID_W;
+  localparam int unsigned MODE_LSB = SHOT_LSB - 2;
+  localparam int unsigned IDX_LSB = MODE_LSB - CIDX_W;
+
+  logic  [SHOTID_W-1:0] out_shot;
+  mode_e                out_mode;
+  logic  [  CIDX_W-1:0] out_idx;
+  logic  [   CNT_W+2:0] reserved;
+  logic  [  CPTR_W-1:0] gen_ahead;
+  logic  [  CPTR_W-1:0] seed_ahead;
+  logic  [  CPTR_W-1:0] wr_ahead;
+  logic                 prefix_ok;
+
+  assign out_shot = out_data[SHOT_LSB+:SHOTID_W];
+  assign out_mode = mode_e'(out_data[MODE_LSB+:2]);
+  assign out_idx = out_data[IDX_LSB+:CIDX_W];
+
+  assign reserved = (CNT_W + 3)'(fifo_count)
+      + (CNT_W + 3)'(cur_mode == MODE_RB2 ? 2 : 4) * (CNT_W + 3)'(32'(a_valid) + 32'(b_valid));
+  assign gen_ahead = gen_ptr - cmd_rd;
+  assign seed_ahead = seed_ptr - cmd_rd;
+  assign wr_ahead = cmd_wr - cmd_rd;
+
+  // Kept FIFO entries must sit directly behind the read pointer.
+  always_comb begin
+    int kept_total;
+    int rel;
+    kept_total = 0;
+    for (int e = 0; e < FIFO_DEPTH; e++) begin
+      if (live[e] && keep_valid && mem[e][SHOT_LSB+:SHOTID_W] == keep_id) kept_total++;
+    end
+    prefix_ok = 1'b1;
+    for (int e = 0; e < FIFO_DEPTH; e++) begin
+      rel = (e - int'(rptr) + FIFO_DEPTH) % FIFO_DEPTH;
+      if (live[e] && keep_valid && mem[e][SHOT_LSB+:SHOTID_W] == keep_id && rel >= kept_total)
+        prefix_ok = 1'b0;
+    end
+  end
+
+  // HANDSHAKE
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready && !flush |=> out_valid && $stable(
+      out_data
+  ));
+
+  a_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> (out_mode == MODE_RB2 ? out_idx < CIDX_W'(NC2) : out_idx < CIDX_W'(NC1)));
+
+  a_pair_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> out_mode == MODE_RB1 || (out_mode == MODE_RB2 && LANE < NPAIR));
+
+  // FIFO
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= CNT_W'(FIFO_DEPTH));
+
+  a_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved <= (CNT_W + 3)'(FIFO_DEPTH));
+
+  a_live_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(live) == 32'(fifo_count));
+
+  a_write_width :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_count <= (cur_mode == MODE_RB2 ? 3'd2 : 3'd4));
+
+  a_flush_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> prefix_ok);
+
+  // SHOT PROGRESS
+  a_pipe_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (a_valid || b_valid) |-> active);
+
+  a_remaining :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> remaining != '0);
+
+  a_gen_order :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_ahead <= wr_ahead);
+
+  a_seed_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seed_ahead <= wr_ahead && gen_ahead <= seed_ahead);
+
+  a_shot_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && out_ready && out_data[IDX_LSB-1] |=> !out_valid || out_shot != $past(
+      out_shot
+  ) || $past(
+      flush
+  ) || flush);
+
+endmodule
+
+bind jrb_rand_lane jrb_rand_chk #(
+    .LANE      (LANE),
+    .FIFO_DEPTH(FIFO_DEPTH),
+    .ENTRY_W   (ENTRY_W),
+    .CPTR_W    (CPTR_W)
+) u_rand_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .keep_valid(keep_valid),
+    .keep_id   (keep_id),
+    .out_valid (out_valid),
+    .out_ready (out_ready),
+    .out_data  (out_data),
+    .fifo_count(fifo_count),
+    .wr_count  (wr_count),
+    .a_valid   (a_valid),
+    .b_valid   (b_valid),
+    .active    (active),
+    .cur_mode  (cur_mode),
+    .remaining (remaining),
+    .cmd_wr    (cmd_wr),
+    .cmd_rd    (cmd_rd),
+    .gen_ptr   (gen_ptr),
+    .seed_ptr  (seed_ptr),
+    .live      (u_fifo.live),
+    .rptr      (u_fifo.rptr),
+    .mem       (u_fifo.mem)
+);
