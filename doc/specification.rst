@@ -404,6 +404,45 @@ Unit notes
 The sections below record the microarchitecture choices that set figures
 visible at the ports.
 
+Sequencer
+    The sequencer keeps one shot in an issue register. The randomizer takes
+    it for RB shots and the emitter for every shot, each on its own
+    handshake, and the register reloads once both have taken it, so a shot
+    can be issued every second cycle. Because the emitter holds at most one
+    descriptor beyond its running shot, at most two shots are issued and not
+    yet started. The next job is fetched in the cycle its predecessor's last
+    shot enters the issue register, so shots run on across a job boundary
+    without a gap. Shot ids count issued shots, assignment shots included,
+    and the ids of flushed shots are not reused.
+
+    An abort reaches the other units in the cycle it is written, and in that
+    cycle no job is fetched and no shot is issued. Every start reported up to
+    and including that cycle is counted. In the next cycle the sequencer
+    flushes every shot except the started one that is still running,
+    decides the end of every job it holds, and raises ABORTING. The jobs
+    queued when the abort was written are then fetched, one a cycle, and
+    dropped. ABORTING falls in the second cycle after the last queue entry
+    held at the abort is retired, and the next job can be fetched in that
+    cycle. An abort written while ABORTING is high is ignored. An abort on
+    an idle engine sends no flush, and the emitter resumes two cycles after
+    it.
+
+Gate emitter
+    Each lane (a group, or one qubit of a pair) has a four-entry Clifford
+    buffer, a decode stage, a write stage and a 32-entry op queue that
+    accepts four ops a cycle. The running shot's qubit map assigns lanes to
+    physical slots. The reservation is requested once the holdoff has
+    elapsed and every enabled lane holds 16 ops or its whole shot, and the
+    grant starts the shot in the same cycle, so a granted reservation is
+    never left behind by an abort. The MEAS pulse to the demodulator is in
+    the cycle of the MEAS handshake, and the reset beat is presented 23
+    cycles after ``win_end``. A holdoff delay below 4 cycles acts as 4. A
+    late op is counted when a lane that waited with an empty queue receives
+    its next entry. When an abort closes an open window, the abort is the
+    end event and the window close adds none. The emitter is idle when it
+    holds no descriptor and its timeline has no shot, readout or reset beat
+    pending.
+
 Randomizer
     Each lane derives a block's start state in 33 cycles: one cycle to
     pick up the command and 32 cycles for the eight quarter rounds, which

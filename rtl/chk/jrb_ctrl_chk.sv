@@ -1,0 +1,241 @@
+// Assertions on the job sequencer, bound into every jrb_ctrl.
+module jrb_ctrl_chk
+  import jrb_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     job_valid,
+    input logic    [    SLOT_W-1:0] job_slot,
+    input logic    [   JOBID_W-1:0] job_id,
+    input logic    [           2:0] job_queued,
+    input logic                     job_fetch,
+    input logic                     job_abort,
+    input logic                     job_retire,
+    input logic                     job_busy,
+    input logic                     job_aborting,
+    input logic                     rcmd_valid,
+    input logic                     rcmd_ready,
+    input rcmd_t                    rcmd_cmd,
+    input logic                     shot_valid,
+    input logic                     shot_ready,
+    input shot_t                    shot_desc,
+    input logic                     shot_started,
+    input logic    [  SHOTID_W-1:0] shot_started_id,
+    input logic                     shot_idle,
+    input logic                     flush_abort,
+    input logic                     flush_flush,
+    input logic                     flush_keep_valid,
+    input logic    [  SHOTID_W-1:0] flush_keep_id,
+    input logic                     jobend_valid,
+    input logic                     jobend_ready,
+    input jobend_t                  jobend_token,
+    input logic    [           2:0] held,
+    input logic    [           2:0] drop_left,
+    input logic    [JOBQ_DEPTH-1:0] ring_held,
+    input logic                     ring_open,
+    input logic    [  SHOTID_W-1:0] next_id
+);
+
+  localparam int unsigned PTR_W = $clog2(JOBQ_DEPTH);
+
+  // SHADOW STATE
+  logic [SHOTID_W-1:0] expect_start;  // next shot the emitter may start
+  logic [SHOTID_W-1:0] expect_issue;  // next descriptor the emitter may take
+  logic [SHOTID_W-1:0] last_start;
+  logic                any_start;
+  logic [  SLOT_W-1:0] fetched_slot                                          [JOBQ_DEPTH];
+  logic [ JOBID_W-1:0] fetched_id                                            [JOBQ_DEPTH];
+  logic [   PTR_W-1:0] fetch_ptr;
+  logic [   PTR_W-1:0] token_ptr;
+  logic                shot_take;
+  logic                token_take;
+
+  assign shot_take  = shot_valid && shot_ready;
+  assign token_take = jobend_valid && jobend_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_start <= '0;
+      expect_issue <= '0;
+      last_start   <= '0;
+      any_start    <= 1'b0;
+      fetch_ptr    <= '0;
+      token_ptr    <= '0;
+    end else begin
+      if (flush_flush) begin
+        expect_start <= next_id;
+        expect_issue <= next_id;
+      end else begin
+        if (shot_started) begin
+          expect_start <= shot_started_id + 1'b1;
+        end
+        if (shot_take) begin
+          expect_issue <= shot_desc.tag.shot_id + 1'b1;
+        end
+      end
+      if (shot_started) begin
+        last_start <= shot_started_id;
+        any_start  <= 1'b1;
+      end
+      if (job_fetch) begin
+        fetched_slot[fetch_ptr] <= job_slot;
+        fetched_id[fetch_ptr]   <= job_id;
+        fetch_ptr               <= fetch_ptr + 1'b1;
+      end
+      if (token_take) begin
+        token_ptr <= token_ptr + 1'b1;
+      end
+    end
+  end
+
+  // HANDSHAKES
+  // An abort may withdraw a command or descriptor that was never taken, in
+  // the cycle the flush drops it everywhere.
+  rcmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcmd_valid && !rcmd_ready && !flush_abort |=> rcmd_valid && $stable(
+      rcmd_cmd
+  ));
+
+  shot_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    shot_valid && !shot_ready && !flush_abort |=> shot_valid && $stable(
+      shot_desc
+  ));
+
+  token_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    jobend_valid && !jobend_ready |=> jobend_valid && $stable(
+      jobend_token
+  ));
+
+  fetch_needs_job :
+  assert property (@(posedge clk) disable iff (!rst_n) job_fetch |-> job_valid);
+
+  // SHOT STREAMS
+  rcmd_rb_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcmd_valid |-> rcmd_cmd.mode inside {MODE_RB1, MODE_RB2});
+
+  rcmd_matches_shot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcmd_valid && shot_valid |-> rcmd_cmd.shot_id == shot_desc.tag.shot_id
+      && rcmd_cmd.seq_idx == shot_desc.tag.seq_idx && rcmd_cmd.len_idx == shot_desc.tag.len_idx
+      && rcmd_cmd.new_block == (shot_desc.tag.shot == '0));
+
+  shot_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    shot_take && !flush_flush |-> shot_desc.tag.shot_id == expect_issue);
+
+  shot_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    shot_valid |-> shot_desc.res_beats == result_beats(
+      shot_desc.tag.mode, shot_desc.tag.mask
+  ) && (!shot_desc.tag.last_job || shot_desc.tag.last_blk));
+
+  start_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    shot_started |-> shot_started_id == expect_start);
+
+  start_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n) shot_started && !job_aborting |-> ring_open);
+
+  // ABORT
+  abort_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_abort == (job_abort && !job_aborting));
+
+  flush_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_flush |-> $past(
+      flush_abort
+  ) && job_aborting);
+
+  flush_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_abort && (job_busy || job_queued != '0) |=> flush_flush);
+
+  keep_is_last_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_flush && flush_keep_valid |-> any_start && flush_keep_id == last_start);
+
+  no_start_while_aborting :
+  assert property (@(posedge clk) disable iff (!rst_n) job_aborting |-> !shot_started);
+
+  no_issue_while_aborting :
+  assert property (@(posedge clk) disable iff (!rst_n) job_aborting |-> !shot_valid && !rcmd_valid);
+
+  fetch_while_aborting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_aborting && job_fetch |-> drop_left != '0);
+
+  // JOB ACCOUNTING
+  held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= 3'(JOBQ_DEPTH));
+
+  retire_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n) job_retire |-> held != '0);
+
+  ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_fetch |-> !(&ring_held));
+
+  token_in_job_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    jobend_valid |-> jobend_token.slot == fetched_slot[token_ptr]
+      && jobend_token.job_id == fetched_id[token_ptr]);
+
+  token_done_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    jobend_valid && jobend_token.status == JOB_DONE |-> jobend_token.shots_started != '0);
+
+  busy_covers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_aborting || !shot_idle || held != '0 |-> job_busy);
+
+  // COVER
+  abort_with_start :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_flush && flush_keep_valid);
+
+  abort_with_drops :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_flush && drop_left != '0);
+
+  abort_while_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_abort && !job_busy && job_queued == '0);
+
+  second_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) job_abort && job_aborting);
+
+endmodule
+
+bind jrb_ctrl jrb_ctrl_chk u_ctrl_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .job_valid       (job.valid),
+    .job_slot        (job.slot),
+    .job_id          (job.job.job_id),
+    .job_queued      (job.queued),
+    .job_fetch       (job.fetch),
+    .job_abort       (job.abort),
+    .job_retire      (job.retire),
+    .job_busy        (job.busy),
+    .job_aborting    (job.aborting),
+    .rcmd_valid      (rcmd.valid),
+    .rcmd_ready      (rcmd.ready),
+    .rcmd_cmd        (rcmd.cmd),
+    .shot_valid      (shot.valid),
+    .shot_ready      (shot.ready),
+    .shot_desc       (shot.shot),
+    .shot_started    (shot.started),
+    .shot_started_id (shot.started_id),
+    .shot_idle       (shot.idle),
+    .flush_abort     (flush.abort),
+    .flush_flush     (flush.flush),
+    .flush_keep_valid(flush.keep_valid),
+    .flush_keep_id   (flush.keep_id),
+    .jobend_valid    (jobend.valid),
+    .jobend_ready    (jobend.ready),
+    .jobend_token    (jobend.token),
+    .held            (held),
+    .drop_left       (drop_left),
+    .ring_held       (ring_held),
+    .ring_open       (ring_open),
+    .next_id         (next_id)
+);
