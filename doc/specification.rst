@@ -501,6 +501,57 @@ Randomizer
     On a flush the entries of the kept shot are the oldest in each FIFO.
     They stay, and every other entry is dropped in the same cycle.
 
+Two-qubit algebra
+    Each pair lane keeps its running product as a tableau and never turns it
+    into an index inside the loop. The lane converts the index and the
+    interleaved gate to tableaux, folds them into ``F = G C`` (``F = C``
+    without interleaving) and tabulates the image ``F P(v) F^dagger`` of all
+    16 Paulis. The loop then composes one step a cycle: each column of the
+    product picks its new column and sign from that table. The random
+    Clifford ``C``, not ``F``, is presented to the emitter with its interleave
+    flag.
+
+    .. list-table::
+       :header-rows: 1
+
+       * - stage
+         - cycles
+       * - index to tableau (rank digits, then columns 2, 3 and 4)
+         - 4
+       * - fold ``F = G C``
+         - 1
+       * - image table of ``F``
+         - 1
+       * - loop, one composition
+         - 1
+       * - inverse of the product (recovery only)
+         - 1
+       * - tableau to index, candidate counts then rank sum (recovery only)
+         - 2
+
+    A Clifford is presented on the Clifford channel 7 cycles after its index
+    handshake. The recovery token follows the last Clifford of the sequence
+    through the same stages and is presented 3 cycles after it enters the
+    loop, 2 cycles later than a Clifford would be. A Clifford of the next
+    sequence waits while a recovery is in the inverse and index stages, so
+    the outputs of a lane stay in order. With indices and credits on time, a
+    sequence of length ``m`` has its recovery presented ``m + 2`` cycles
+    after its first Clifford.
+
+    A lane holds EMIT_IN_DEPTH credits and spends one when an item enters the
+    loop. The loop and the stages after it never stall. The six stages ahead
+    of the loop stall together while the item at their head has no credit,
+    or is a Clifford waiting for a recovery, so only feed-forward values ever
+    wait. A lane sustains one Clifford a cycle as long as each credit comes
+    back at most 3 cycles after its Clifford is presented.
+
+    In the flush cycle the lane takes no index. It drops every item of a
+    shot other than the kept one from the front and from the recovery
+    stages, returns the credits of the dropped recoveries, and resets the
+    product to the identity unless it belongs to the kept shot. An index
+    whose mode is not MODE_RB2 is never taken, and lanes 4 to 7 of the index
+    and Clifford channels stay idle.
+
 Demodulator
     We mix every beat with five lane rotations and one table phasor per tone.
     Lane ``k`` of beat ``n`` has phase ``phi_n + k FTW`` with ``phi_n = PH +

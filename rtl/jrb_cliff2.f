@@ -1,0 +1,11 @@
+rtl/jrb_pkg.sv
+rtl/jrb_flush_if.sv
+rtl/jrb_idx_if.sv
+rtl/jrb_cliff_if.sv
+rtl/jrb_cliff2_pkg.sv
+rtl/jrb_cliff2_to_tab.sv
+rtl/jrb_cliff2_to_idx.sv
+rtl/jrb_cliff2_mul.sv
+rtl/jrb_cliff2_inv.sv
+rtl/jrb_cliff2_lane.sv
+rtl/jrb_cliff2.sv
