@@ -428,7 +428,7 @@ Sequencer
     it.
 
 Gate emitter
-    Each lane (a group, or one qubit of a pair) has a four-entry Clifford
+    Each lane (a group, or one qubit of a pair) has an eight-entry Clifford
     buffer, a decode stage, a write stage and a 32-entry op queue that
     accepts four ops a cycle. The running shot's qubit map assigns lanes to
     physical slots. The reservation is requested once the holdoff has

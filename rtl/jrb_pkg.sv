@@ -61,7 +61,7 @@ package jrb_pkg;
   localparam int unsigned DEMOD_LATENCY = 8;
   localparam int unsigned DISC_LATENCY_MAX = 6;  // I/Q valid to state valid
   localparam int unsigned OPQ_DEPTH = 16;
-  localparam int unsigned EMIT_IN_DEPTH = 4;  // Clifford credits per group
+  localparam int unsigned EMIT_IN_DEPTH = 8;  // Clifford credits per group, a power of two
 
   // RESULTS
   localparam int unsigned RESQ_DEPTH = 64;

@@ -178,14 +178,19 @@ module tb_gen;
   end
 
   // CREDIT SINK
+  // A prompt sink returns each credit two cycles after its Clifford, as the emitter does.
+  logic [NQ-1:0] credit_delay;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cliff_bus.credit <= '0;
+      credit_delay <= '0;
       owed = '{default: 0};
     end else begin
+      credit_delay <= cliff_bus.valid;
       for (int g = 0; g < NQ; g++) begin
         if (prompt_credit) begin
-          cliff_bus.credit[g] <= cliff_bus.valid[g];
+          cliff_bus.credit[g] <= credit_delay[g];
         end else begin
           if (owed[g] != 0 && $urandom_range(0, 99) < credit_pct) begin
             cliff_bus.credit[g] <= 1'b1;

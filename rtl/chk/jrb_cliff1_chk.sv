@@ -4,19 +4,19 @@ module jrb_cliff1_chk
 #(
     parameter int unsigned ENTRY_W = SHOTID_W + 2 + 2 * CIDX_W + 2  // idx interface payload
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         flush,
-    input logic   [NQ-1:0]              idx_valid,
-    input logic   [NQ-1:0]              idx_ready,
-    input logic   [NQ-1:0][ENTRY_W-1:0] idx_data,
-    input logic   [NQ-1:0]              out_valid,
-    input cliff_t [NQ-1:0]              out_data,
-    input logic   [NQ-1:0]              credit,
-    input logic   [NQ-1:0][        2:0] credits,
-    input logic   [NQ-1:0]              s1_valid,
-    input logic   [NQ-1:0]              s2_valid,
-    input logic   [NQ-1:0]              rec_due
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           flush,
+    input logic   [NQ-1:0]                                idx_valid,
+    input logic   [NQ-1:0]                                idx_ready,
+    input logic   [NQ-1:0][                  ENTRY_W-1:0] idx_data,
+    input logic   [NQ-1:0]                                out_valid,
+    input cliff_t [NQ-1:0]                                out_data,
+    input logic   [NQ-1:0]                                credit,
+    input logic   [NQ-1:0][$clog2(EMIT_IN_DEPTH + 1)-1:0] credits,
+    input logic   [NQ-1:0]                                s1_valid,
+    input logic   [NQ-1:0]                                s2_valid,
+    input logic   [NQ-1:0]                                rec_due
 );
 
   localparam int unsigned SHOT_LSB = ENTRY_W - SHOTID_W;
