@@ -461,6 +461,13 @@ Randomizer
     register. The recovery leaves in the cycle after the last random
     Clifford of its sequence.
 
+    Each group holds eight credits (EMIT_IN_DEPTH). That covers the
+    five-cycle round trip through these stages and the emitter's two-cycle
+    credit return, so the algebra sustains one Clifford a cycle against the
+    emitter as well as against a faster sink. ``make run-gen_rate`` measures
+    1.0000 Cliffords a cycle on every group over 40 sequences of 4,096, with
+    the sink returning credits on the emitter's timing.
+
     Every lane has an accepted-index FIFO of 20 entries. A lane steps only
     when the FIFO count, plus ``K`` entries for each word in the
     scrambler and ``K`` for the new word, fits in 20 (``K`` = 4 in
