@@ -25,15 +25,21 @@ lint:
 
 # one test: make run-NAME
 run-%:
+	@rm -f $(BUILD)/test/$*.result
 	@$(SIM_TEST) $(BUILD)/test/$*.log $($*_TOP) "$($*_DUT)" $(or $($*_SEED),1) $($*_ARGS) \
-	  && echo "pass $*" || { echo "FAIL $* (see $(BUILD)/test/$*.log)"; exit 1; }
+	  && { echo pass > $(BUILD)/test/$*.result; echo "pass $*"; } \
+	  || { echo fail > $(BUILD)/test/$*.result; echo "FAIL $* (see $(BUILD)/test/$*.log)"; exit 1; }
+
+JOBS ?= $(shell nproc)
 
 test:
+	@mkdir -p $(BUILD)/test
+	@$(MAKE) -s -k --no-print-directory -j$(JOBS) $(addprefix run-,$(TESTS)) || true
 	@pass=0; fail=0; known=0; \
 	for t in $(TESTS); do \
-	  if $(MAKE) -s --no-print-directory run-$$t; then pass=$$((pass+1)); \
+	  if [ "$$(cat $(BUILD)/test/$$t.result 2>/dev/null)" = pass ]; then pass=$$((pass+1)); \
 	  elif [[ " $(KNOWN_FAIL) " == *" $$t "* ]]; then known=$$((known+1)); echo "known issue: $$t"; \
-	  else fail=$$((fail+1)); fi; \
+	  else fail=$$((fail+1)); echo "failed: $$t"; fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$known -eq 0 ] || echo "$$known known failing (listed in README.rst)"; \
