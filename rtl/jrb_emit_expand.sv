@@ -53,8 +53,8 @@ module jrb_emit_expand
   logic                  in_pop;
   logic   [     IN_PW:0] keep_count;
   logic                  keep_incoming;
-  logic   [         2:0] freed;
-  logic   [         2:0] owed;
+  logic   [     IN_PW:0] freed;
+  logic   [     IN_PW:0] owed;
 
   // STAGES
   logic                  decode_valid;
@@ -124,15 +124,16 @@ module jrb_emit_expand
       && (keep_count == in_count);
 
   always_comb begin
-    if (flush) freed = 3'(in_count - keep_count) + 3'(in_valid && !keep_incoming);
-    else freed = 3'(in_pop);
+    if (flush)
+      freed = (IN_PW + 1)'(in_count - keep_count) + (IN_PW + 1)'(in_valid && !keep_incoming);
+    else freed = (IN_PW + 1)'(in_pop);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_wr <= '0;
       in_rd <= '0;
-      owed  <= 3'd0;
+      owed  <= '0;
     end else begin
       if (flush) begin
         in_wr <= in_rd + keep_count + (IN_PW + 1)'(keep_incoming);
@@ -140,7 +141,7 @@ module jrb_emit_expand
         in_wr <= in_wr + (IN_PW + 1)'(in_valid);
         in_rd <= in_rd + (IN_PW + 1)'(in_pop);
       end
-      owed <= owed + freed - 3'(owed != 3'd0);
+      owed <= owed + freed - (IN_PW + 1)'(owed != '0);
     end
   end
 
@@ -151,7 +152,7 @@ module jrb_emit_expand
     end
   end
 
-  assign credit = owed != 3'd0;
+  assign credit = owed != '0;
 
   // DECODE STAGE
   assign write_fire = write_valid && wr_room && !flush;
