@@ -448,8 +448,11 @@ Randomizer
     pick up the command and 32 cycles for the eight quarter rounds, which
     share one 32-bit adder. A lane seeds the next block as soon as its
     first command is queued, while the lane is still generating the
-    current shot. Because the sequencer runs at most one shot ahead of
-    the emitter, no shot waits on seeding. On idle lanes we measured the
+    current shot. A lane therefore starts at most one new block every 34
+    cycles. Blocks of one shot whose shots are shorter than that (length 1
+    with a holdoff delay of a few cycles) start 34 cycles apart instead of
+    at the holdoff; with a delay of 128 cycles or more no shot waits on
+    seeding. On idle lanes we measured the
     first index of a new block at the algebra 42 cycles after its command
     in single-qubit RB and 48 cycles in two-qubit RB.
 
