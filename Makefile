@@ -8,6 +8,7 @@ include tools/flow.mk
 BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 
 TESTS :=
+ANALYSIS_TESTS :=
 KNOWN_FAIL :=
 -include $(sort $(wildcard dv/*/tests.mk))
 
@@ -39,6 +40,10 @@ test:
 	for t in $(TESTS); do \
 	  if [ "$$(cat $(BUILD)/test/$$t.result 2>/dev/null)" = pass ]; then pass=$$((pass+1)); \
 	  elif [[ " $(KNOWN_FAIL) " == *" $$t "* ]]; then known=$$((known+1)); echo "known issue: $$t"; \
+	  else fail=$$((fail+1)); echo "failed: $$t"; fi; \
+	done; \
+	for t in $(ANALYSIS_TESTS); do \
+	  if $(MAKE) -s --no-print-directory analysis-$$t; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); echo "failed: $$t"; fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \

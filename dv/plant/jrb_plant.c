@@ -12,6 +12,11 @@
 /* AWG op codes */
 enum { OP_NOP = 0, OP_X90 = 1, OP_Y90 = 2, OP_X180 = 3, OP_CZ = 4, OP_MEAS = 5 };
 
+/* C linkage when a simulator builds this file as C++. */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* STABILIZER TABLEAU */
 /* Rows 0..7 are destabilizers, 8..15 stabilizers, 16 is scratch. */
 static uint8_t tx[NROW];
@@ -396,3 +401,7 @@ double jrb_plant_margin(int q, int beats) {
   double noise = 32768.0 * noise_sigma * sqrt(3.0 * beats) / 65536.0;
   return noise > 0.0 ? 0.5 * dist / noise : 1e9;
 }
+
+#ifdef __cplusplus
+}
+#endif

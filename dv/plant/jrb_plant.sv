@@ -54,26 +54,38 @@ module jrb_plant (
   import "DPI-C" function longint jrb_plant_errors();
 
   // SETTINGS
-  int unsigned       ro_delay = 64;
-  int unsigned       ro_beats = 600;
-  longint            relax_cycles = 1000;  // idle time that returns every qubit to ground
-  bit                adc_stopped;  // held low from the stop point on
-  int                stop_window = -1;  // window number that stops, -1 for none
-  int                stop_beat;
-  int                resume_after = 1;  // restart the ADC after the stopped window
-  int                idle_gap_percent = 10;
+  int unsigned ro_delay = 64;
+  int unsigned ro_beats = 600;
+  longint relax_cycles = 1000;  // idle time that returns every qubit to ground
+  bit adc_stopped;  // held low from the stop point on
+  int stop_window = -1;  // window number that stops, -1 for none
+  int stop_beat;
+  int resume_after = 1;  // restart the ADC after the stopped window
+  int idle_gap_percent = 10;
+  int gap_window = -1;  // window number with one missing beat
+  int gap_beat;
+  int gap_percent;  // chance of one missing beat at a random place in a window
 
   // WINDOW STATE
-  bit                win_open;
-  longint            win_first;
-  longint            win_last;
-  bit                win_invalid;
-  logic        [7:0] win_states;
-  logic        [7:0] win_mask;
-  longint            win_meas;
-  int                window_count;
-  longint            last_end;
-  int                errors;
+  bit win_open;
+  longint win_first;
+  longint win_last;
+  bit win_invalid;
+  logic [7:0] win_states;
+  logic [7:0] win_mask;
+  longint win_meas;
+  int window_count;
+  longint last_end;
+  int errors;
+  int random_gap_beat;
+  int missing_beats;  // adc_valid low inside windows
+  int invalid_readouts;
+
+  // CAPTURE OF THE LAST WINDOW
+  logic [71:0] capture_data[1024];
+  bit capture_valid[1024];
+  int capture_beats;
+  int capture_window;
 
   initial begin
     adc_valid = 0;
@@ -89,6 +101,11 @@ module jrb_plant (
     last_end = -1000000;
     errors = 0;
     adc_stopped = 0;
+    random_gap_beat = -1;
+    missing_beats = 0;
+    invalid_readouts = 0;
+    capture_beats = 0;
+    capture_window = -1;
     if (!jrb_plant_selftest()) begin
       $error("plant: tableau self-test failed");
       errors++;
@@ -159,6 +176,7 @@ module jrb_plant (
           ro_mask <= win_mask;
           ro_meas_cycle <= win_meas;
           ro_last_cycle <= cycle;
+          if (win_invalid) invalid_readouts++;
           win_open = 0;
           if (stop_window == window_count && resume_after) adc_stopped = 0;
           window_count++;
@@ -194,9 +212,21 @@ module jrb_plant (
     if (win_open && cycle >= win_first && cycle <= win_last) begin
       n = cycle - win_first;
       if (stop_window == window_count && n >= stop_beat) adc_stopped = 1;
+      if (n == 0) begin
+        random_gap_beat = -1;
+        if ($urandom_range(0, 99) < gap_percent)
+          random_gap_beat = int'($urandom_range(0, ro_beats - 1));
+        capture_beats  = 0;
+        capture_window = window_count;
+      end
       for (int k = 0; k < 6; k++) beat[12*k+:12] = 12'(jrb_plant_sample(int'(n), k));
-      adc_valid = !adc_stopped;
-      adc_data  = beat;
+      adc_valid = !adc_stopped && !(gap_window == window_count && n == gap_beat) &&
+          n != random_gap_beat;
+      adc_data = beat;
+      if (!adc_valid) missing_beats++;
+      capture_data[n] = beat;
+      capture_valid[n] = adc_valid;
+      capture_beats = int'(n) + 1;
     end else begin
       adc_valid = !adc_stopped && ($urandom_range(0, 99) >= idle_gap_percent);
       adc_data  = {$urandom, $urandom, $urandom};

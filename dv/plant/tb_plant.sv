@@ -21,13 +21,14 @@ module tb_plant;
   // Plays every shot of a job into a fresh plant and returns the MEAS outcomes seen.
   task automatic play_job(input int mode, input int mask, input int ilv_en, input int ilv_idx,
                           input int length, input int nseq, input real rate,
-                          output int measured_one, output int shot_count);
+                          output int measured_one, output int shot_count,
+                          input int unsigned qmap = 32'h00FA_C688);
     chandle job;
     int result;
     measured_one = 0;
     shot_count   = 0;
     jrb_plant_init(7, rate, 200.0, 0.0);
-    job = jrb_job_new(mode, mask, 32'h00FA_C688, ilv_en, ilv_idx, 0, 1, 1, nseq, 2, 32'hDEAD_BEEF,
+    job = jrb_job_new(mode, mask, qmap, ilv_en, ilv_idx, 0, 1, 1, nseq, 2, 32'hDEAD_BEEF,
                       32'h0BAD_CAFE);
     jrb_job_set_len(job, 0, length);
     jrb_job_set_dur(job, 4, 4, 16);
@@ -50,6 +51,56 @@ module tb_plant;
     jrb_job_free(job);
   endtask
 
+  // BELL PAIRS BY CZ PARTNER
+  function automatic logic [63:0] slot(input int q, input int op, input int partner);
+    return 64'({partner[2:0], 2'b00, op[2:0]}) << (8 * q);
+  endfunction
+
+  // Makes a Bell pair on each (first[i], second[i]) with Y90 on both, CZ by partner, then
+  // three Y90 on the second qubit, and measures all of them.
+  function automatic int bell_round(input int first[2], input int second[2]);
+    logic [63:0] beat;
+    int result;
+    jrb_plant_ground();
+    beat = '0;
+    foreach (first[i]) beat |= slot(first[i], 2, 0) | slot(second[i], 2, 0);
+    result = jrb_plant_beat(beat[31:0], beat[63:32]);
+    beat   = '0;
+    foreach (first[i]) beat |= slot(first[i], 4, second[i]) | slot(second[i], 4, first[i]);
+    result = jrb_plant_beat(beat[31:0], beat[63:32]);
+    for (int r = 0; r < 3; r++) begin
+      beat = '0;
+      foreach (first[i]) beat |= slot(second[i], 2, 0);
+      result = jrb_plant_beat(beat[31:0], beat[63:32]);
+    end
+    beat = '0;
+    foreach (first[i]) beat |= slot(first[i], 5, 0) | slot(second[i], 5, 0);
+    return jrb_plant_beat(beat[31:0], beat[63:32]);
+  endfunction
+
+  task automatic check_bell(input int first[2], input int second[2]);
+    int result;
+    int ones = 0;
+    int split = 0;
+    for (int round = 0; round < 64; round++) begin
+      result = bell_round(first, second);
+      foreach (first[i]) begin
+        if (result[first[i]] != result[second[i]]) begin
+          $error("pair (%0d,%0d) read %0d and %0d, a Bell pair reads equal", first[i], second[i],
+                 result[first[i]], result[second[i]]);
+          errors++;
+        end
+        ones += result[first[i]];
+      end
+      if (result[first[0]] != result[first[1]]) split++;
+    end
+    if (ones < 32 || ones > 96 || split < 10) begin
+      $error("pairs (%0d,%0d) (%0d,%0d): %0d ones of 128, %0d rounds with the pairs apart",
+             first[0], second[0], first[1], second[1], ones, split);
+      errors++;
+    end
+  endtask
+
   initial begin
     int ones;
     int count;
@@ -70,6 +121,29 @@ module tb_plant;
       play_job(0, 8'hFF, 1, (5 * i + 3) % 24, length, 6, 0.0, ones, count);
       if (ones != 0) begin
         $error("interleaved length %0d: %0d excited readouts without noise", length, ones);
+        errors++;
+      end
+    end
+
+    // entangled pairs, on crossing maps whose CZs start in one beat
+    jrb_plant_init(11, 0.0, 200.0, 0.0);
+    check_bell('{0, 1}, '{4, 5});
+    check_bell('{0, 4}, '{1, 5});
+    check_bell('{3, 2}, '{6, 7});
+
+    // noise-free two-qubit RB returns every pair to 00, on straight and crossing maps
+    foreach (lengths[i]) begin
+      automatic int length = lengths[i];
+      play_job(1, 8'h0F, 0, 0, length, 4, 0.0, ones, count, 32'h00FA_C688);
+      if (ones != 0) begin
+        $error("two-qubit length %0d: %0d excited readouts without noise", length, ones);
+        errors++;
+      end
+      play_job(1, 8'h0F, 1, 1234 * i + 17, length, 4, 0.0, ones, count, {
+               8'h00, 3'd7, 3'd3, 3'd6, 3'd2, 3'd5, 3'd1, 3'd4, 3'd0});
+      if (ones != 0) begin
+        $error("two-qubit crossing map length %0d: %0d excited readouts without noise", length,
+               ones);
         errors++;
       end
     end

@@ -75,6 +75,15 @@ static const unsigned header_values[] = {
     JRB_PUT(JRB_JOB_MODE_MASK, 0xFF),
 };
 
+/* C linkage when a simulator builds this file as C++. */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 int jrb_tb_header_count(void) { return (int)(sizeof header_values / sizeof header_values[0]); }
 
 unsigned jrb_tb_header_value(int i) { return header_values[i]; }
+
+#ifdef __cplusplus
+}
+#endif

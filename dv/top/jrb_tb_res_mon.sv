@@ -15,6 +15,7 @@ module jrb_tb_res_mon (
   int                     beats;
   int                     errors;
   int                     cut_records;
+  int                     dump_fd;  // record beats go to this file when open
 
   // PROTOCOL STATE
   bit                     stalled;
@@ -28,6 +29,7 @@ module jrb_tb_res_mon (
     beats = 0;
     errors = 0;
     cut_records = 0;
+    dump_fd = 0;
     hold_low = 0;
     stalled = 0;
     in_record = 0;
@@ -71,6 +73,7 @@ module jrb_tb_res_mon (
       if (tvalid && tready) begin
         beats++;
         record.push_back(tdata);
+        if (dump_fd != 0) $fdisplay(dump_fd, "%016h %0d", tdata, tlast);
         tb.u_sb.record_beat(tdata, tlast);
         if (tlast) begin
           int kind;

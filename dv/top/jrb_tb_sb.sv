@@ -536,6 +536,12 @@ module jrb_tb_sb
     longint unsigned want;
     want = longint'(jrb_reset_beat(current.model, int'(shot_invalid), int'(shot_states)));
     beats_checked++;
+    if (shot_invalid && awg_tdata !== 64'h0)
+      fail($sformatf(
+           "reset beat of shot %0d after an invalid readout holds %016h, not NOP",
+           shots_seen,
+           awg_tdata
+           ));
     reset_beats_seen++;
     if (awg_tdata !== want[63:0] || awg_tuser !== 1'b0 || awg_tlast !== 1'b1)
       fail($sformatf(

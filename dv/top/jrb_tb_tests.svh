@@ -371,14 +371,36 @@ task automatic test_reset();
   push(job);
 
   // in mid-record
-  `JRB_WAIT_FOR(u_res.record.size() == 1 && u_res.record[0][63:60] == 1, 100000)
-  @(negedge clk);
-  apply_reset(3);
-  write_cal_registers(default_cal());
-  job = rb_job(93, 8'hFF, 2, 1, 2);
-  push(job);
-  wait_done(100000);
-  check(u_res.cut_records >= 1, "no record was cut by reset");
+  // TREADY is dropped once a block record's first beat is taken. The handshake of this
+  // edge may already have closed the record, so the stop is retried on the next one.
+  begin
+    int tries = 0;
+    int records_before;
+    do begin
+      u_res.hold_low = 0;
+      `JRB_WAIT_FOR(u_res.record.size() == 1 && u_res.record[0][63:60] == 1, 100000)
+      u_res.hold_low = 1;
+      @(negedge clk);
+      tries++;
+    end while (u_res.record.size() != 1 && tries < 8);
+    check(u_res.record.size() == 1, "result stream not stopped after the first beat of a record");
+    repeat (10) @(negedge clk);
+    check(m_axis_res_tvalid && u_res.record.size() == 1,
+          "second beat of the record not held while TREADY is low");
+    apply_reset(3);
+    u_res.hold_low = 0;
+    check(u_res.cut_records == 1, $sformatf(
+          "%0d records cut by reset, expected 1", u_res.cut_records));
+    records_before = u_res.records;
+    write_cal_registers(default_cal());
+    job = rb_job(93, 8'hFF, 2, 1, 2);
+    push(job);
+    wait_done(100000);
+    check(u_res.records - records_before == 2 * 8 + 1, $sformatf(
+          "%0d whole records after reset, expected %0d", u_res.records - records_before, 2 * 8 + 1
+          ));
+    check(u_res.record.size() == 0, "a record is left open after the last job");
+  end
 endtask
 
 // RESULT STREAM HELD
@@ -551,6 +573,15 @@ task automatic run_test(input string name);
     "top_assign": test_assign();
     "top_feedback": test_feedback();
     "top_straddle": test_straddle();
+    "top_adc_gap_phase": test_adc_gap_phase();
+    "top_abort_full_fifo": test_abort_full_fifo();
+    "top_reserve_room": test_reserve_room();
+    "top_stall_reset_beat": test_stall_reset_beat();
+    "top_holdoff_after_reset": test_holdoff_after_reset();
+    "top_irb_x90": test_irb_x90();
+    "top_irb_4096": test_irb_4096();
+    "top_weights_window": test_weights_window();
+    "top_rb1_decay": test_rb1_decay();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

@@ -8,6 +8,7 @@ module tb;
   longint cycle = 0;
   longint watchdog_limit = 400000;
   longint abort_cycle = -1;
+  longint reset_release_cycle = 0;  // first cycle out of the last reset
 
   always #1 clk = ~clk;
 
@@ -183,11 +184,18 @@ module tb;
   end
 
   // TEST STATE
-  cal_t        cal;
-  int          test_errors;
-  int          checks;
-  string       test_name;
-  int unsigned seed;
+  cal_t               cal;
+  int unsigned        tone_ftw_reg     [8];
+  int unsigned        tone_phase_reg   [8];
+  logic        [31:0] weight_shadow    [8] [1024];
+  bit                 weight_known     [8] [1024];
+  int                 demod_fd;
+  real                demod_error_max;
+  int                 windows_compared;
+  int                 test_errors;
+  int                 checks;
+  string              test_name;
+  int unsigned        seed;
 
   function automatic void check(input bit condition, input string what);
     checks++;
@@ -206,6 +214,7 @@ module tb;
     abort_cycle = -1;
     repeat (cycles) @(negedge clk);
     rst_n = 1;
+    reset_release_cycle = cycle;
   endtask
 
   // CALIBRATION
@@ -246,6 +255,8 @@ module tb;
       u_plant.calibrate(q, coef, thresh);
       u_axil.write_ok(REG_NCO_FTW0 + 16'(4 * q), ftw);
       u_axil.write_ok(REG_NCO_PHASE0 + 16'(4 * q), phase);
+      tone_ftw_reg[q]   = ftw;
+      tone_phase_reg[q] = phase;
       u_axil.write_ok(REG_DISC_COEF0 + 16'(4 * q), coef);
       u_axil.write_ok(REG_DISC_THRESH0 + 16'(4 * q), thresh);
     end
@@ -253,10 +264,131 @@ module tb;
     u_sb.cal = value;
   endtask
 
+  task automatic write_weight(input int q, input int n, input logic [31:0] value);
+    u_axil.write_ok(REG_WEIGHT0 + 16'(32'h1000 * q + 4 * n), value);
+    weight_shadow[q][n] = value;
+    weight_known[q][n]  = 1;
+  endtask
+
   task automatic write_weights(input int unsigned beats);
     for (int q = 0; q < 8; q++)
-      for (int n = 0; n < int'(beats); n++)
-        u_axil.write_ok(REG_WEIGHT0 + 16'(32'h1000 * q + 4 * n), 32'h0000_7FFF);
+      for (int n = 0; n < int'(beats); n++) write_weight(q, n, 32'h0000_7FFF);
+  endtask
+
+  // Moves one tone to another FTW and phase, with a new discriminator line for it.
+  task automatic set_tone_reg(input int q, input int unsigned ftw, input int unsigned phase);
+    int coef;
+    int thresh;
+    u_plant.set_tone(q, ftw, phase);
+    u_plant.calibrate(q, coef, thresh);
+    u_axil.write_ok(REG_NCO_FTW0 + 16'(4 * q), ftw);
+    u_axil.write_ok(REG_NCO_PHASE0 + 16'(4 * q), phase);
+    u_axil.write_ok(REG_DISC_COEF0 + 16'(4 * q), coef);
+    u_axil.write_ok(REG_DISC_THRESH0 + 16'(4 * q), thresh);
+    tone_ftw_reg[q]   = ftw;
+    tone_phase_reg[q] = phase;
+  endtask
+
+  // READOUT REGISTERS AGAINST THE MODEL
+  task automatic read_iq(input int q, output longint i_value, output longint q_value);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic signed [39:0] value;
+    u_axil.read_ok(REG_RO_I_LO0 + 16'(16 * q), lo);
+    u_axil.read_ok(REG_RO_I_LO0 + 16'(16 * q + 4), hi);
+    check(hi[31:8] == {24{hi[7]}}, $sformatf("RO_I_HI[%0d] 0x%0h is not sign-extended", q, hi));
+    value   = {hi[7:0], lo};
+    i_value = longint'(value);
+    u_axil.read_ok(REG_RO_I_LO0 + 16'(16 * q + 8), lo);
+    u_axil.read_ok(REG_RO_I_LO0 + 16'(16 * q + 12), hi);
+    check(hi[31:8] == {24{hi[7]}}, $sformatf("RO_Q_HI[%0d] 0x%0h is not sign-extended", q, hi));
+    value   = {hi[7:0], lo};
+    q_value = longint'(value);
+  endtask
+
+  function automatic int sample_of(input logic [71:0] beat, input int k);
+    logic signed [11:0] x;
+    x = beat[12*k+:12];
+    return int'(x);
+  endfunction
+
+  // Integrates the plant's last captured window in the model for tone q.
+  function automatic void model_iq(input int q, output real i_value, output real q_value);
+    chandle dm;
+    logic [71:0] beat;
+    logic signed [15:0] wi;
+    logic signed [15:0] wq;
+    dm = jrb_dm_new(tone_ftw_reg[q], tone_phase_reg[q]);
+    for (int n = 0; n < u_plant.capture_beats; n++) begin
+      beat = u_plant.capture_data[n];
+      wi   = weight_shadow[q][n][15:0];
+      wq   = weight_shadow[q][n][31:16];
+      jrb_dm_beat(dm, int'(u_plant.capture_valid[n]), sample_of(beat, 0), sample_of(beat, 1),
+                  sample_of(beat, 2), sample_of(beat, 3), sample_of(beat, 4), sample_of(beat, 5),
+                  int'(wi), int'(wq));
+    end
+    i_value = jrb_dm_i(dm);
+    q_value = jrb_dm_q(dm);
+    jrb_dm_free(dm);
+  endfunction
+
+  // Compares RO_I and RO_Q of the tones in the mask with the model, after the window has closed.
+  task automatic check_window_iq(input logic [7:0] tones, input string label);
+    real    full_scale;
+    real    model_i[8];
+    real    model_q[8];
+    longint design_i[8];
+    longint design_q[8];
+    real    error;
+    full_scale = jrb_dm_full_scale();
+    for (int q = 0; q < 8; q++) begin
+      if (!tones[q]) continue;
+      for (int n = 0; n < u_plant.capture_beats; n++)
+      check(weight_known[q][n], $sformatf("%s: weight %0d of tone %0d never written", label, n, q));
+      model_iq(q, model_i[q], model_q[q]);
+    end
+    for (int q = 0; q < 8; q++) begin
+      if (!tones[q]) continue;
+      read_iq(q, design_i[q], design_q[q]);
+      error = (real'(design_i[q]) - model_i[q]) / full_scale;
+      if (error < 0) error = -error;
+      if (error > demod_error_max) demod_error_max = error;
+      check(
+          error * 16384.0 <= 1.0, $sformatf(
+          "%s: tone %0d I %0d, model %.1f, error %.3g FS", label, q, design_i[q], model_i[q], error
+          ));
+      error = (real'(design_q[q]) - model_q[q]) / full_scale;
+      if (error < 0) error = -error;
+      if (error > demod_error_max) demod_error_max = error;
+      check(
+          error * 16384.0 <= 1.0, $sformatf(
+          "%s: tone %0d Q %0d, model %.1f, error %.3g FS", label, q, design_q[q], model_q[q], error
+          ));
+    end
+    windows_compared++;
+    $display("[%0d] %s: window %0d of %0d beats compared on tones %08b, worst error so far %.3g FS",
+             cycle, label, u_plant.capture_window, u_plant.capture_beats, tones, demod_error_max);
+    if (demod_fd == 0) return;
+    $fdisplay(demod_fd, "window %0d %.17g %s", u_plant.capture_beats, full_scale, label);
+    for (int q = 0; q < 8; q++) begin
+      if (!tones[q]) continue;
+      $fdisplay(demod_fd, "tone %0d %0d %0d %.17g %.17g %0d %0d", q, tone_ftw_reg[q],
+                tone_phase_reg[q], model_i[q], model_q[q], design_i[q], design_q[q]);
+    end
+    for (int n = 0; n < u_plant.capture_beats; n++) begin
+      logic [71:0] beat = u_plant.capture_data[n];
+      $fdisplay(demod_fd, "beat %0d %0d %0d %0d %0d %0d %0d %0d", n, u_plant.capture_valid[n],
+                sample_of(beat, 0), sample_of(beat, 1), sample_of(beat, 2), sample_of(beat, 3),
+                sample_of(beat, 4), sample_of(beat, 5));
+    end
+    for (int q = 0; q < 8; q++) begin
+      if (!tones[q]) continue;
+      for (int n = 0; n < u_plant.capture_beats; n++) begin
+        logic signed [15:0] wi = weight_shadow[q][n][15:0];
+        logic signed [15:0] wq = weight_shadow[q][n][31:16];
+        $fdisplay(demod_fd, "weight %0d %0d %0d %0d", q, n, wi, wq);
+      end
+    end
   endtask
 
   task automatic setup(input cal_t value);
@@ -449,11 +581,15 @@ module tb;
   endtask
 
   `include "jrb_tb_tests.svh"
+  `include "jrb_tb_tests_review.svh"
 
   // MAIN
   initial begin
     test_errors = 0;
     checks = 0;
+    demod_fd = 0;
+    demod_error_max = 0.0;
+    windows_compared = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "top_rb1_e2e";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 400000;
@@ -469,6 +605,20 @@ module tb;
     report();
     $finish;
   end
+
+  // The last line of a dump says whether the run that wrote it passed.
+  function automatic void close_dumps(input bit passed);
+    if (demod_fd != 0) begin
+      $fdisplay(demod_fd, "end %s", passed ? "PASSED" : "FAILED");
+      $fclose(demod_fd);
+      demod_fd = 0;
+    end
+    if (u_res.dump_fd != 0) begin
+      $fdisplay(u_res.dump_fd, "end %s", passed ? "PASSED" : "FAILED");
+      $fclose(u_res.dump_fd);
+      u_res.dump_fd = 0;
+    end
+  endfunction
 
   task automatic report();
     int errors;
@@ -488,13 +638,21 @@ module tb;
           u_sb.feedback_min,
           u_sb.feedback_max
       );
+    if (windows_compared > 0)
+      $display(
+          "%s: %0d readout windows compared with the model, worst I/Q error %.3g FS",
+          test_name,
+          windows_compared,
+          demod_error_max
+      );
+    close_dumps(errors == 0);
     if (errors == 0 && u_sb.beats_checked + u_sb.records_checked + checks == 0) begin
       $display("TEST FAILED: %s checked nothing", test_name);
-      $error("empty test");
+      $fatal(1, "empty test");
     end else if (errors == 0) $display("TEST PASSED: %s", test_name);
     else begin
       $display("TEST FAILED: %s with %0d errors", test_name, errors);
-      $error("test failed");
+      $fatal(1, "test failed");
     end
   endtask
 
