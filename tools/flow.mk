@@ -2,3 +2,4 @@
 
 SIM_TEST = tools/run_sim.sh
 ELAB = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
+SYNTH = gatesyn tools/synth.tcl
