@@ -3,6 +3,7 @@ SHELL := /bin/bash
 BUILD ?= build
 
 include tools/flow.mk
+include syn/synth.mk
 
 # shipped builds: each rtl/NAME.f has top module NAME
 BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))

@@ -167,29 +167,68 @@ module jrb_stats
   end
 
   // Readouts counted since the last processed token
+  // job_count_next is a register that always holds job_count + 1, to keep the
+  // increment off the path from the count to the reservation return.
   logic [JOBSHOT_W-1:0] job_count;
   logic [JOBSHOT_W-1:0] job_count_next;
   logic                 tok_go;
-  logic                 tok_started;
+  logic                 tok_match;  // job_count == tok_shots
+  logic                 tok_started;  // tok_shots != 0
   logic                 tok_assign;
 
-  assign job_count_next = job_count + JOBSHOT_W'(1);
-  assign tok_go         = !count && tok_pending && job_count == tok_shots;
-  assign tok_started    = tok_shots != '0;
-  assign tok_assign     = tok_mode == MODE_ASSIGN1 || tok_mode == MODE_ASSIGN2;
+  assign tok_go     = !count && tok_pending && tok_match;
+  assign tok_assign = tok_mode == MODE_ASSIGN1 || tok_mode == MODE_ASSIGN2;
+
+  // TOKEN LOOKAHEAD
+  // tok_match and tok_started are registered a cycle early from the next
+  // count, pointer and token memory, to keep the 32-bit compares off the
+  // record queue write. They only matter while a token is pending, so their
+  // value in the first cycle after reset is free.
+  logic [TOKQ_PTR_W-2:0] tok_proc_ahead;  // memory index
+  logic [ JOBSHOT_W-1:0] job_count_ahead;
+  logic [ JOBSHOT_W-1:0] tok_shots_ahead;
+  logic                  tok_write;
+
+  assign tok_write       = jobend.valid && !tok_full;
+  assign tok_proc_ahead  = tok_proc[TOKQ_PTR_W-2:0] + (TOKQ_PTR_W - 1)'(tok_go);
+  assign job_count_ahead = tok_go ? '0 : count ? job_count_next : job_count;
+
+  always_comb begin
+    if (tok_write && tok_wr[TOKQ_PTR_W-2:0] == tok_proc_ahead) begin
+      tok_shots_ahead = jobend.token.shots_started;
+    end else begin
+      tok_shots_ahead = token_mem[tok_proc_ahead].shots_started;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tok_wr    <= '0;
-      tok_proc  <= '0;
-      tok_rd    <= '0;
-      job_count <= '0;
+      tok_match   <= 1'b0;
+      tok_started <= 1'b0;
     end else begin
-      if (jobend.valid && !tok_full) tok_wr <= tok_wr + 1'b1;
+      tok_match   <= job_count_ahead == tok_shots_ahead;
+      tok_started <= tok_shots_ahead != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tok_wr         <= '0;
+      tok_proc       <= '0;
+      tok_rd         <= '0;
+      job_count      <= '0;
+      job_count_next <= JOBSHOT_W'(1);
+    end else begin
+      if (tok_write) tok_wr <= tok_wr + 1'b1;
       if (tok_go) tok_proc <= tok_proc + 1'b1;
       if (tok_pop) tok_rd <= tok_rd + 1'b1;
-      if (tok_go) job_count <= '0;
-      else if (count) job_count <= job_count_next;
+      if (tok_go) begin
+        job_count      <= '0;
+        job_count_next <= JOBSHOT_W'(1);
+      end else if (count) begin
+        job_count      <= job_count_next;
+        job_count_next <= job_count_next + JOBSHOT_W'(1);
+      end
     end
   end
 
@@ -300,9 +339,16 @@ module jrb_stats
   logic                   release_valid;
   logic [RES_BEATS_W-1:0] release_beats;
 
-  assign unused_beats = count_rb && in_last_blk ? RES_BEATS_W'(1) : in_res_beats;
-  assign shot_last    = in_last_job || (tok_pending && job_count_next == tok_shots);
-  assign shot_early   = !shot_last && tok_pending;
+  logic [RES_BEATS_W-1:0] held_only;
+  logic [RES_BEATS_W-1:0] held_plus_unused;
+
+  assign unused_beats     = count_rb && in_last_blk ? RES_BEATS_W'(1) : in_res_beats;
+
+  // both sums are formed before the late shot_early select
+  assign held_only        = held ? held_beats : '0;
+  assign held_plus_unused = held_only + unused_beats;
+  assign shot_last        = in_last_job || (tok_pending && job_count_next == tok_shots);
+  assign shot_early       = !shot_last && tok_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -312,7 +358,7 @@ module jrb_stats
       release_beats <= '0;
     end else begin
       release_valid <= count && (held || shot_early);
-      release_beats <= (held ? held_beats : '0) + (shot_early ? unused_beats : '0);
+      release_beats <= shot_early ? held_plus_unused : held_only;
       if (count) begin
         held       <= !shot_last && !shot_early;
         held_beats <= unused_beats;
