@@ -6,7 +6,7 @@ interface jrb_idx_if;
     logic [SHOTID_W-1:0] shot_id;
     mode_e               mode;
     logic [CIDX_W-1:0]   idx;
-    logic                last;  // final random Clifford of the shot
+    logic                last;     // final random Clifford of the shot
     logic                ilv_en;
     logic [CIDX_W-1:0]   ilv_idx;
   } ridx_t;

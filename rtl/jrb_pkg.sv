@@ -93,7 +93,7 @@ package jrb_pkg;
   // one 8-bit slot of an AWG beat: {partner, vz, op}
   typedef struct packed {
     logic [QW-1:0] partner;
-    logic [1:0]    vz;  // quarter turns, applied before the op
+    logic [1:0]    vz;       // quarter turns, applied before the op
     op_e           op;
   } slot_t;
 
@@ -113,34 +113,34 @@ package jrb_pkg;
 
   // JOB DESCRIPTOR
   typedef struct packed {
-    mode_e                     mode;
-    logic                      ilv_en;
-    logic [CIDX_W-1:0]         ilv_idx;
-    logic                      reset_en;  // active reset
-    logic [JOBID_W-1:0]        job_id;
-    logic [NQ-1:0]             mask;  // groups
-    logic [NQ-1:0][QW-1:0]     qmap;
-    logic [LENIDX_W:0]         nlen;  // 1 .. 16
+    mode_e                          mode;
+    logic                           ilv_en;
+    logic [CIDX_W-1:0]              ilv_idx;
+    logic                           reset_en;  // active reset
+    logic [JOBID_W-1:0]             job_id;
+    logic [NQ-1:0]                  mask;      // groups
+    logic [NQ-1:0][QW-1:0]          qmap;
+    logic [LENIDX_W:0]              nlen;      // 1 .. 16
     logic [NLEN_MAX-1:0][LEN_W-1:0] len;
-    logic [NSEQ_W-1:0]         nseq;  // 1 .. 256
-    logic [SHOT_W-1:0]         shots;
-    logic [SEED_W-1:0]         seed;
+    logic [NSEQ_W-1:0]              nseq;      // 1 .. 256
+    logic [SHOT_W-1:0]              shots;
+    logic [SEED_W-1:0]              seed;
   } job_t;
 
   // READOUT TAG, carried from the measure beat to the result records
   typedef struct packed {
-    logic [SHOTID_W-1:0] shot_id;
-    logic [SLOT_W-1:0]   slot;  // job queue entry
-    logic [JOBID_W-1:0]  job_id;
-    mode_e               mode;
-    logic [NQ-1:0]       mask;  // groups
+    logic [SHOTID_W-1:0]   shot_id;
+    logic [SLOT_W-1:0]     slot;      // job queue entry
+    logic [JOBID_W-1:0]    job_id;
+    mode_e                 mode;
+    logic [NQ-1:0]         mask;      // groups
     logic [NQ-1:0][QW-1:0] qmap;
-    logic [SEQ_W-1:0]    seq_idx;  // round in assignment jobs
-    logic [LENIDX_W-1:0] len_idx;  // prepared state in assignment jobs
-    logic [LEN_W-1:0]    length;
-    logic [SHOT_W-1:0]   shot;  // shot within the block
-    logic                last_blk;
-    logic                last_job;
+    logic [SEQ_W-1:0]      seq_idx;   // round in assignment jobs
+    logic [LENIDX_W-1:0]   len_idx;   // prepared state in assignment jobs
+    logic [LEN_W-1:0]      length;
+    logic [SHOT_W-1:0]     shot;      // shot within the block
+    logic                  last_blk;
+    logic                  last_job;
   } tag_t;
 
   // SHOT DESCRIPTOR, ctrl to emitter
@@ -170,8 +170,8 @@ package jrb_pkg;
   typedef struct packed {
     logic [SHOTID_W-1:0] shot_id;
     logic [CIDX_W-1:0]   idx;
-    logic                ilv;  // play the interleaved gate after it
-    logic                last;  // recovery gate, closes the sequence
+    logic                ilv;      // play the interleaved gate after it
+    logic                last;     // recovery gate, closes the sequence
   } cliff_t;
 
   // JOB-END TOKEN, ctrl to statistics
@@ -186,18 +186,18 @@ package jrb_pkg;
 
   // CALIBRATION, static while a job runs
   typedef struct packed {
-    logic [DUR_W-1:0]            dur_x90;  // X90 and Y90
-    logic [DUR_W-1:0]            dur_x180;
-    logic [DUR_W-1:0]            dur_cz;
-    logic [RO_DELAY_W-1:0]       ro_delay;
-    logic [RO_BEATS_W-1:0]       ro_beats;
-    logic [REP_W-1:0]            rep_delay;
-    logic [SETTLE_W-1:0]         settle;
-    logic [NQ-1:0][NCO_W-1:0]    ftw;
-    logic [NQ-1:0][NCO_W-1:0]    phase;
-    logic [NQ-1:0][15:0]         coef_i;
-    logic [NQ-1:0][15:0]         coef_q;
-    logic [NQ-1:0][31:0]         thresh;
+    logic [DUR_W-1:0]         dur_x90;    // X90 and Y90
+    logic [DUR_W-1:0]         dur_x180;
+    logic [DUR_W-1:0]         dur_cz;
+    logic [RO_DELAY_W-1:0]    ro_delay;
+    logic [RO_BEATS_W-1:0]    ro_beats;
+    logic [REP_W-1:0]         rep_delay;
+    logic [SETTLE_W-1:0]      settle;
+    logic [NQ-1:0][NCO_W-1:0] ftw;
+    logic [NQ-1:0][NCO_W-1:0] phase;
+    logic [NQ-1:0][15:0]      coef_i;
+    logic [NQ-1:0][15:0]      coef_q;
+    logic [NQ-1:0][31:0]      thresh;
   } cfg_t;
 
   // HELPERS

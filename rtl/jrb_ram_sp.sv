@@ -7,7 +7,7 @@ module jrb_ram_sp #(
     input  logic             clk,
     input  logic             en,
     input  logic             we,
-    input  logic [AW-1:0]    addr,
+    input  logic [   AW-1:0] addr,
     input  logic [WIDTH-1:0] wdata,
     output logic [WIDTH-1:0] rdata
 );

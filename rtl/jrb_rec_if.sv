@@ -11,9 +11,21 @@ interface jrb_rec_if;
   logic               retire_aborted;  // with retire: the job ended aborted
 
   modport src(
-      output valid, output data, output last, output reserved, input ready, output retire,
-      output retire_aborted);
+      output valid,
+      output data,
+      output last,
+      output reserved,
+      input ready,
+      output retire,
+      output retire_aborted
+  );
   modport dst(
-      input valid, input data, input last, input reserved, output ready, input retire,
-      input retire_aborted);
+      input valid,
+      input data,
+      input last,
+      input reserved,
+      output ready,
+      input retire,
+      input retire_aborted
+  );
 endinterface

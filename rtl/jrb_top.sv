@@ -2,65 +2,65 @@
 module jrb_top
   import jrb_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // REGISTERS
     input  logic                 s_axil_awvalid,
     output logic                 s_axil_awready,
-    input  logic [AXIL_AW-1:0]   s_axil_awaddr,
-    input  logic [2:0]           s_axil_awprot,
+    input  logic [  AXIL_AW-1:0] s_axil_awaddr,
+    input  logic [          2:0] s_axil_awprot,
     input  logic                 s_axil_wvalid,
     output logic                 s_axil_wready,
-    input  logic [AXIL_DW-1:0]   s_axil_wdata,
+    input  logic [  AXIL_DW-1:0] s_axil_wdata,
     input  logic [AXIL_DW/8-1:0] s_axil_wstrb,
     output logic                 s_axil_bvalid,
     input  logic                 s_axil_bready,
-    output logic [1:0]           s_axil_bresp,
+    output logic [          1:0] s_axil_bresp,
     input  logic                 s_axil_arvalid,
     output logic                 s_axil_arready,
-    input  logic [AXIL_AW-1:0]   s_axil_araddr,
-    input  logic [2:0]           s_axil_arprot,
+    input  logic [  AXIL_AW-1:0] s_axil_araddr,
+    input  logic [          2:0] s_axil_arprot,
     output logic                 s_axil_rvalid,
     input  logic                 s_axil_rready,
-    output logic [AXIL_DW-1:0]   s_axil_rdata,
-    output logic [1:0]           s_axil_rresp,
+    output logic [  AXIL_DW-1:0] s_axil_rdata,
+    output logic [          1:0] s_axil_rresp,
 
     // RESULTS
-    output logic                 m_axis_res_tvalid,
-    input  logic                 m_axis_res_tready,
-    output logic [AXIS_DW-1:0]   m_axis_res_tdata,
-    output logic                 m_axis_res_tlast,
+    output logic               m_axis_res_tvalid,
+    input  logic               m_axis_res_tready,
+    output logic [AXIS_DW-1:0] m_axis_res_tdata,
+    output logic               m_axis_res_tlast,
 
     // AWG
-    output logic                 m_axis_awg_tvalid,
-    input  logic                 m_axis_awg_tready,
-    output logic [AXIS_DW-1:0]   m_axis_awg_tdata,
-    output logic                 m_axis_awg_tuser,
-    output logic                 m_axis_awg_tlast,
+    output logic               m_axis_awg_tvalid,
+    input  logic               m_axis_awg_tready,
+    output logic [AXIS_DW-1:0] m_axis_awg_tdata,
+    output logic               m_axis_awg_tuser,
+    output logic               m_axis_awg_tlast,
 
     // ADC
-    input  logic                 adc_valid,
-    input  logic [NLANE*SAMPLE_W-1:0] adc_data,
+    input logic                      adc_valid,
+    input logic [NLANE*SAMPLE_W-1:0] adc_data,
 
-    output logic                 irq
+    output logic irq
 );
 
   cfg_t cfg;
 
-  jrb_job_if    job_bus ();
-  jrb_rcmd_if   rcmd_bus ();
-  jrb_flush_if  flush_bus ();
-  jrb_idx_if    idx_bus ();
-  jrb_cliff_if  cliff_bus ();
-  jrb_shot_if   shot_bus ();
-  jrb_res_if    res_bus ();
-  jrb_rec_if    rec_bus ();
+  jrb_job_if job_bus ();
+  jrb_rcmd_if rcmd_bus ();
+  jrb_flush_if flush_bus ();
+  jrb_idx_if idx_bus ();
+  jrb_cliff_if cliff_bus ();
+  jrb_shot_if shot_bus ();
+  jrb_res_if res_bus ();
+  jrb_rec_if rec_bus ();
   jrb_jobend_if jobend_bus ();
-  jrb_meas_if   meas_bus ();
-  jrb_iq_if     iq_bus ();
-  jrb_state_if  state_bus ();
-  jrb_wt_if     wt_bus ();
+  jrb_meas_if meas_bus ();
+  jrb_iq_if iq_bus ();
+  jrb_state_if state_bus ();
+  jrb_wt_if wt_bus ();
   jrb_status_if status_bus ();
 
   jrb_host u_host (

@@ -4,12 +4,28 @@ interface jrb_wt_if;
 
   logic              req;  // pulse
   logic              we;
-  logic [QW-1:0]     qubit;
-  logic [7:0]        row;
+  logic [    QW-1:0] qubit;
+  logic [       7:0] row;
   logic [WROW_W-1:0] wdata;
   logic              rvalid;  // pulse, read data of a read request
   logic [WROW_W-1:0] rdata;
 
-  modport host(output req, output we, output qubit, output row, output wdata, input rvalid, input rdata);
-  modport demod(input req, input we, input qubit, input row, input wdata, output rvalid, output rdata);
+  modport host(
+      output req,
+      output we,
+      output qubit,
+      output row,
+      output wdata,
+      input rvalid,
+      input rdata
+  );
+  modport demod(
+      input req,
+      input we,
+      input qubit,
+      input row,
+      input wdata,
+      output rvalid,
+      output rdata
+  );
 endinterface
