@@ -11,7 +11,7 @@ BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
 TESTS :=
 ANALYSIS_TESTS :=
 KNOWN_FAIL :=
--include $(sort $(wildcard dv/*/tests.mk))
+-include $(sort $(wildcard dv/*/tests.mk dv/*/*/tests.mk))
 
 .PHONY: all lint test elab clean
 
