@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design work by readers who had no part in it.
 They worked concrete cases through the plan and reported the faults they could
 show. The first table holds those findings, the second the cases of a later
-reading of the plan. Each row gives the fix and the test or run that covers it;
-"none yet" means that no test in the suite exercises the case at present.
+reading of the plan. Each row gives the fix and the test or run that covers it.
 
 Findings on the architecture
 ----------------------------
@@ -25,20 +24,20 @@ Findings on the architecture
        drive.
      - high
      - Every slot carries the 3-bit CZ partner.
-     - none yet (two-qubit RB is not in this release)
+     - ``plant_identity`` (plant side: CZ by partner on crossing maps); two-qubit RB is refused in this release
    * - 2
      - With G folded into the random Clifford, G is never played and the
        interleaved decay equals the reference decay.
      - high
      - The algebra folds F = G C into the running product but sends C with an
        interleave flag, and the emitter plays C and then G.
-     - none yet
+     - ``top_irb_x90``; the interleaved fit with extra error on G is not run
    * - 3
      - A plant with one stabilizer per qubit cannot hold the entangled state
        of two-qubit RB, so noiseless two-qubit RB fails.
      - high
      - The plant keeps one stabilizer tableau over all eight qubits.
-     - none yet
+     - ``plant_identity`` (entangled pairs and noise-free two-qubit RB in the plant); no two-qubit fit
    * - 4
      - With eight groups, one shot per block and a slow host, a shot passes
        the room check before the previous shot's records land, and records
@@ -46,34 +45,34 @@ Findings on the architecture
      - high
      - A reservation counter in FIFO beats; each shot reserves its worst case
        before it starts; the FIFO holds two worst-case bursts.
-     - none yet
+     - ``top_res_hold``, ``top_abort_full_fifo``, ``top_reserve_room``
    * - 5
      - At length 4,096 with 1-cycle pulses, or an identity interleaved gate
        expanded in a cycle of its own, the op queues drain and ops go out late.
      - high
      - Durations of 4 to 255 cycles with SLVERR outside; the interleaved gate
        expands in the cycle of its random Clifford.
-     - none yet
+     - ``top_irb_4096``, ``top_slverr``
    * - 6
      - Direct lane phasors need about 240 multipliers, and the demodulator
        alone passes 40,000 cells.
      - medium
      - Corrected count, lane rotation option, layout unit by unit with a
        reduced tone count.
-     - none yet
+     - ``make synth`` (cells per unit); place and route not run
    * - 7
      - A 1,024 x 32 one-port memory is not among the ASAP7 macros.
      - medium
      - 256 x 128 rows holding four beats, a row prefetch in the demodulator,
        read-modify-write host writes while idle.
-     - none yet
+     - ``top_weights``, ``top_weights_window``, ``demod_weights``
    * - 8
      - The ADC stops in mid-window, the window never closes, and abort cannot
        finish the running shot.
      - high
      - The window closes on time whatever the ADC does; missing beats count as
        zero and mark the readout invalid; abort closes an open window at once.
-     - none yet
+     - ``top_adc_stop``, ``demod_gaps``, ``demod_abort``
    * - 9
      - Abort while the next job's first shot is already issued leaves that job
        without a job-end record or leaks its state into the next job.
@@ -81,27 +80,27 @@ Findings on the architecture
      - Abort acts on shots: unstarted shots are flushed from the randomizer,
        the running products and the op queues; a job with no started shot
        counts as dropped.
-     - none yet
+     - ``top_abort``, ``top_abort_long_readout``
    * - 10
      - A push in the first cycle after reset starts a shot tens of cycles
        later on qubits that may still be excited.
      - medium
      - One holdoff timer: every shot waits the repetition or settle delay from
        the previous shot end, and a full repetition delay after reset.
-     - none yet
+     - ``top_holdoff_after_reset``, ``top_reset``
    * - 11
      - Reset after the first beat of a two-beat record leaves the consumer
        with a record without TLAST.
      - medium
      - The consumer shares ``rst_n`` and discards a cut record; stated in the
        interface document.
-     - none yet
+     - ``top_reset``
    * - 12
      - An assignment job with one shot per block prepares only the ground
        state.
      - low
      - Each round plays its shots for every prepared state in turn.
-     - none yet
+     - ``top_assign``
 
 Cases from the second reading
 -----------------------------
@@ -123,7 +122,7 @@ Cases from the second reading
      - The window is indexed by clock cycle from its start and never
        stretches. A missing beat integrates as zero and marks the readout
        invalid.
-     - none yet
+     - ``top_adc_gap_phase``, ``demod_gaps``
    * - 14
      - Jobs pushed while a shot runs have no result room reserved, so an
        abort with a stalled consumer overflows the FIFO with their job-end
@@ -132,7 +131,7 @@ Cases from the second reading
      - A dropped job keeps its queue entry until its job-end record is
        written, that record waits for room, and no later shot starts before
        then.
-     - none yet
+     - ``top_abort_full_fifo``
    * - 15
      - A TREADY stall during the readout either moves the reset X180 past 40
        cycles or changes the number of NOP beats the model predicts.
@@ -141,11 +140,11 @@ Cases from the second reading
        cycles after the last window beat. No beats are sent between the MEAS
        beat and the reset beat, so the accepted sequence never depends on
        stalls.
-     - none yet
+     - ``top_stall_reset_beat``
    * - 16
      - After reset the holdoff runs with the default repetition delay, so a
        shot can start on unrelaxed qubits once the host programs a longer one.
      - high
      - The holdoff counts elapsed cycles and compares them with the delay
        register at the time a shot is ready to start.
-     - none yet
+     - ``top_holdoff_after_reset``

@@ -1,4 +1,6 @@
-module jrb_plant (
+module jrb_plant
+  import jrb_model_dpi::*;
+(
     input  logic          clk,
     input  logic          rst_n,
     input  longint        cycle,
@@ -7,7 +9,16 @@ module jrb_plant (
     input  logic   [63:0] awg_tdata,
     input  logic          awg_tuser,
     input  logic          awg_tlast,
-    input  longint        abort_cycle,
+    input  logic          axil_awvalid,
+    input  logic          axil_awready,
+    input  logic   [15:0] axil_awaddr,
+    input  logic          axil_wvalid,
+    input  logic          axil_wready,
+    input  logic   [31:0] axil_wdata,
+    input  logic   [ 3:0] axil_wstrb,
+    input  logic          axil_bvalid,
+    input  logic          axil_bready,
+    input  logic   [ 1:0] axil_bresp,
     output logic          adc_valid,
     output logic   [71:0] adc_data,
     output logic          ro_done,
@@ -80,6 +91,27 @@ module jrb_plant (
   int random_gap_beat;
   int missing_beats;  // adc_valid low inside windows
   int invalid_readouts;
+  int misread_readouts;  // valid readouts whose discriminated state differs from the qubit's
+  int unweighted_readouts;  // valid readouts decided without known weights
+  logic [7:0] win_true_states;
+  bit meas_early;  // MEAS beat already applied while presented, RO_DELAY 0 only
+  int meas_early_result;
+
+  // REGISTERS SEEN ON THE HOST PORT
+  // Writes are taken from the port in the cycle their B response is first presented, which is
+  // the cycle they take effect. An ABORT must close the window in that very cycle.
+  logic [15:0] snoop_addr;
+  logic [31:0] snoop_data;
+  logic [3:0] snoop_strb;
+  bit b_presented;
+  bit abort_now;
+  longint abort_seen_cycle;
+  int unsigned reg_ftw[8];
+  int unsigned reg_phase[8];
+  int unsigned reg_coef[8];
+  int unsigned reg_thresh[8];
+  logic [31:0] reg_weight[8][1024];
+  bit weight_known[8][1024];
 
   // CAPTURE OF THE LAST WINDOW
   logic [71:0] capture_data[1024];
@@ -104,7 +136,15 @@ module jrb_plant (
     random_gap_beat = -1;
     missing_beats = 0;
     invalid_readouts = 0;
-    capture_beats = 0;
+    misread_readouts = 0;
+    unweighted_readouts = 0;
+    meas_early = 0;
+    b_presented = 0;
+    abort_now = 0;
+    abort_seen_cycle = -1;
+    register_defaults();
+    foreach (weight_known[q, n]) weight_known[q][n] = 0;
+    capture_beats  = 0;
     capture_window = -1;
     if (!jrb_plant_selftest()) begin
       $error("plant: tableau self-test failed");
@@ -149,42 +189,168 @@ module jrb_plant (
   endfunction
 
   function automatic void discard();
-    win_open = 0;
+    win_open   = 0;
+    meas_early = 0;
     jrb_plant_ground();
   endfunction
 
+  // HOST PORT SNOOP
+  function automatic void register_defaults();
+    ro_delay = 64;
+    ro_beats = 600;
+    for (int q = 0; q < 8; q++) begin
+      reg_ftw[q] = 0;
+      reg_phase[q] = 0;
+      reg_coef[q] = 0;
+      reg_thresh[q] = 0;
+    end
+  endfunction
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    for (int b = 0; b < 4; b++) if (strb[b]) old[8*b+:8] = data[8*b+:8];
+    return old;
+  endfunction
+
+  function automatic void apply_write(input logic [15:0] addr, input logic [31:0] data,
+                                      input logic [3:0] strb);
+    logic [15:0] word;
+    int q;
+    int n;
+    word = {addr[15:2], 2'b00};
+    q = int'(word[4:2]);
+    if (word[15]) begin
+      q = int'(word[14:12]);
+      n = int'(word[11:2]);
+      reg_weight[q][n] = merge(reg_weight[q][n], data, strb);
+      weight_known[q][n] = weight_known[q][n] || strb == 4'hF;
+    end else if (word == 16'h008) begin
+      if (strb[0] && data[1]) abort_now = 1;
+    end else if (word == 16'h10C) ro_delay = merge(ro_delay, data, strb) & 32'hFFFF;
+    else if (word == 16'h110) ro_beats = merge(ro_beats, data, strb) & 32'h7FF;
+    else if (word >= 16'h120 && word < 16'h140) reg_ftw[q] = merge(reg_ftw[q], data, strb);
+    else if (word >= 16'h140 && word < 16'h160) reg_phase[q] = merge(reg_phase[q], data, strb);
+    else if (word >= 16'h160 && word < 16'h180) reg_coef[q] = merge(reg_coef[q], data, strb);
+    else if (word >= 16'h180 && word < 16'h1A0) reg_thresh[q] = merge(reg_thresh[q], data, strb);
+  endfunction
+
+  function automatic void snoop();
+    abort_now = 0;
+    if (axil_awvalid && axil_awready) snoop_addr = axil_awaddr;
+    if (axil_wvalid && axil_wready) begin
+      snoop_data = axil_wdata;
+      snoop_strb = axil_wstrb;
+    end
+    if (axil_bvalid && !b_presented) begin
+      b_presented = 1;
+      if (axil_bresp == 2'b00) apply_write(snoop_addr, snoop_data, snoop_strb);
+      if (abort_now) abort_seen_cycle = cycle;
+    end
+    if (axil_bvalid && axil_bready) b_presented = 0;
+  endfunction
+
+  // READOUT DECISION
+  // Integrates the captured window with the weights and tone settings written to the design and
+  // discriminates it as the model does, so short or crowded windows are predicted as read.
+  function automatic logic [7:0] decide(input logic [7:0] measured, input logic [7:0] actual);
+    logic [7:0] states;
+    chandle dm;
+    logic [71:0] beat;
+    logic signed [15:0] wi;
+    logic signed [15:0] wq;
+    longint i_value;
+    longint q_value;
+    bit known;
+    states = actual;
+    for (int q = 0; q < 8; q++) begin
+      if (!measured[q]) continue;
+      known = 1;
+      for (int n = 0; n < capture_beats; n++) known &= weight_known[q][n];
+      if (!known) begin
+        unweighted_readouts++;
+        continue;
+      end
+      dm = jrb_dm_new(reg_ftw[q], reg_phase[q]);
+      for (int n = 0; n < capture_beats; n++) begin
+        beat = capture_data[n];
+        wi   = reg_weight[q][n][15:0];
+        wq   = reg_weight[q][n][31:16];
+        jrb_dm_beat(dm, int'(capture_valid[n]), sample_of(beat, 0), sample_of(beat, 1), sample_of(
+                    beat, 2), sample_of(beat, 3), sample_of(beat, 4), sample_of(beat, 5), int'(wi),
+                    int'(wq));
+      end
+      i_value = longint'($floor(jrb_dm_i(dm) + 0.5));
+      q_value = longint'($floor(jrb_dm_q(dm) + 0.5));
+      jrb_dm_free(dm);
+      states[q] = 1'(jrb_disc(i_value, q_value, int'(reg_coef[q][15:0]), int'(reg_coef[q][31:16]),
+                              int'(reg_thresh[q])));
+    end
+    return states;
+  endfunction
+
+  function automatic int sample_of(input logic [71:0] beat, input int k);
+    logic signed [11:0] x;
+    x = beat[12*k+:12];
+    return int'(x);
+  endfunction
+
   // AWG BEATS AND READOUT WINDOWS
+  function automatic bit holds_meas(input logic [63:0] data);
+    for (int q = 0; q < 8; q++) if (data[8*q+:3] == 3'd5) return 1;
+    return 0;
+  endfunction
+
+  function automatic int apply_beat();
+    if (awg_tuser && cycle - last_end >= relax_cycles) jrb_plant_ground();
+    return jrb_plant_beat(awg_tdata[31:0], awg_tdata[63:32]);
+  endfunction
+
+  function automatic void window_step();
+    bit close;
+    close = 0;
+    if (!adc_valid) begin
+      win_invalid = 1;
+      missing_beats++;
+    end
+    if (abort_now) begin
+      win_invalid = 1;
+      close = 1;
+    end
+    if (cycle == win_last) close = 1;
+    if (!close) return;
+    win_states = win_true_states;
+    if (!win_invalid) begin
+      win_states = decide(win_mask, win_true_states);
+      if (win_states != win_true_states) misread_readouts++;
+    end
+    ro_done <= 1;
+    ro_invalid <= win_invalid;
+    ro_states <= win_states;
+    ro_mask <= win_mask;
+    ro_meas_cycle <= win_meas;
+    ro_last_cycle <= cycle;
+    if (win_invalid) invalid_readouts++;
+    win_open = 0;
+    if (stop_window == window_count && resume_after) adc_stopped = 0;
+    window_count++;
+  endfunction
+
   always @(posedge clk) begin
     int result;
-    bit close;
     ro_done <= 0;
     if (!rst_n) begin
       win_open = 0;
+      meas_early = 0;
+      b_presented = 0;
+      abort_now = 0;
+      register_defaults();
     end else begin
-      if (win_open && cycle >= win_first) begin
-        close = 0;
-        if (!adc_valid) win_invalid = 1;
-        if (abort_cycle >= win_first && abort_cycle <= cycle) begin
-          win_invalid = 1;
-          close = 1;
-        end
-        if (cycle == win_last) close = 1;
-        if (close) begin
-          ro_done <= 1;
-          ro_invalid <= win_invalid;
-          ro_states <= win_states;
-          ro_mask <= win_mask;
-          ro_meas_cycle <= win_meas;
-          ro_last_cycle <= cycle;
-          if (win_invalid) invalid_readouts++;
-          win_open = 0;
-          if (stop_window == window_count && resume_after) adc_stopped = 0;
-          window_count++;
-        end
-      end
+      snoop();
+      if (win_open && cycle >= win_first) window_step();
       if (awg_tvalid && awg_tready) begin
-        if (awg_tuser && cycle - last_end >= relax_cycles) jrb_plant_ground();
-        result = jrb_plant_beat(awg_tdata[31:0], awg_tdata[63:32]);
+        if (meas_early) result = meas_early_result;
+        else result = apply_beat();
+        meas_early = 0;
         if (result[15:8] != 0) begin
           if (win_open) begin
             $error("plant: MEAS beat at cycle %0d while the window of cycle %0d is open", cycle,
@@ -196,8 +362,9 @@ module jrb_plant (
           win_first = cycle + longint'(ro_delay);
           win_last = win_first + longint'(ro_beats) - 1;
           win_invalid = 0;
-          win_states = result[7:0];
+          win_true_states = result[7:0];
           win_mask = result[15:8];
+          if (win_first == cycle) window_step();
         end
         if (awg_tlast) last_end = cycle;
       end
@@ -205,12 +372,25 @@ module jrb_plant (
   end
 
   // ADC DRIVE
-  // Values are set at the falling edge for the cycle whose rising edge follows.
+  // Values are set at the falling edge for the cycle whose rising edge follows. With RO_DELAY 0
+  // window beat 0 is the cycle of the MEAS handshake, which the plant cannot see in advance, so
+  // the MEAS beat is applied as soon as it is presented and beat 0 is driven in every cycle it
+  // waits. Only the beat of the handshake cycle falls inside the window.
   always @(negedge clk) begin
     longint n;
+    bit in_window;
     logic [71:0] beat;
-    if (win_open && cycle >= win_first && cycle <= win_last) begin
-      n = cycle - win_first;
+    in_window = win_open && cycle >= win_first && cycle <= win_last;
+    n = cycle - win_first;
+    if (rst_n && !win_open && ro_delay == 0 && awg_tvalid && awg_tlast && holds_meas(
+            awg_tdata
+        )) begin
+      if (!meas_early) meas_early_result = apply_beat();
+      meas_early = 1;
+      in_window = 1;
+      n = 0;
+    end
+    if (in_window) begin
       if (stop_window == window_count && n >= stop_beat) adc_stopped = 1;
       if (n == 0) begin
         random_gap_beat = -1;
@@ -223,7 +403,6 @@ module jrb_plant (
       adc_valid = !adc_stopped && !(gap_window == window_count && n == gap_beat) &&
           n != random_gap_beat;
       adc_data = beat;
-      if (!adc_valid) missing_beats++;
       capture_data[n] = beat;
       capture_valid[n] = adc_valid;
       capture_beats = int'(n) + 1;

@@ -11,6 +11,7 @@ module jrb_tb_awg_mon (
 
   int              ready_percent = 100;
   bit              hold_low;
+  int              last_hold;  // cycles to hold the next TLAST beat
   longint unsigned packet                                           [$];
   int              packets;
   int              shot_packets;
@@ -26,11 +27,16 @@ module jrb_tb_awg_mon (
     stall_cycles = 0;
     longest_packet = 0;
     hold_low = 0;
+    last_hold = 0;
   end
 
   // STALLS
   always @(negedge clk) begin
     tready = !hold_low && ($urandom_range(0, 99) < ready_percent);
+    if (last_hold > 0 && tvalid && tlast) begin
+      tready = 0;
+      last_hold--;
+    end
   end
 
   // PACKETS

@@ -582,6 +582,13 @@ task automatic run_test(input string name);
     "top_irb_4096": test_irb_4096();
     "top_weights_window": test_weights_window();
     "top_rb1_decay": test_rb1_decay();
+    "top_abort_long_readout": test_abort_long_readout();
+    "top_abort_sweep": test_abort_sweep();
+    "top_reset_sweep": test_reset_sweep();
+    "top_abort_random": test_abort_random();
+    "top_ro_windows": test_ro_windows();
+    "top_edges": test_edges();
+    "top_rejection_boundary": test_rejection_boundary();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

@@ -146,7 +146,16 @@ module tb;
       .awg_tdata    (m_axis_awg_tdata),
       .awg_tuser    (m_axis_awg_tuser),
       .awg_tlast    (m_axis_awg_tlast),
-      .abort_cycle  (abort_cycle),
+      .axil_awvalid (s_axil_awvalid),
+      .axil_awready (s_axil_awready),
+      .axil_awaddr  (s_axil_awaddr),
+      .axil_wvalid  (s_axil_wvalid),
+      .axil_wready  (s_axil_wready),
+      .axil_wdata   (s_axil_wdata),
+      .axil_wstrb   (s_axil_wstrb),
+      .axil_bvalid  (s_axil_bvalid),
+      .axil_bready  (s_axil_bready),
+      .axil_bresp   (s_axil_bresp),
       .adc_valid    (adc_valid),
       .adc_data     (adc_data),
       .ro_done      (ro_done),
@@ -428,6 +437,11 @@ module tb;
     u_axil.write(REG_CTRL, 32'h2, 4'h1, resp);
     check(resp === RESP_OKAY, $sformatf("ABORT answered %0d", resp));
     abort_cycle = u_axil.b_cycle;
+    check(u_plant.abort_seen_cycle == u_axil.b_cycle, $sformatf(
+          "plant took the abort in cycle %0d, B was presented in %0d",
+          u_plant.abort_seen_cycle,
+          u_axil.b_cycle
+          ));
     u_sb.note_abort(u_axil.b_cycle);
     $display("[%0d] abort took effect in cycle %0d", cycle, u_axil.b_cycle);
   endtask
@@ -582,6 +596,8 @@ module tb;
 
   `include "jrb_tb_tests.svh"
   `include "jrb_tb_tests_review.svh"
+  `include "jrb_tb_tests_abort.svh"
+  `include "jrb_tb_tests_cases.svh"
 
   // MAIN
   initial begin

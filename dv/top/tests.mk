@@ -5,7 +5,9 @@ TOP_TESTS := top_rb1_e2e top_slverr top_len_edges top_ilv_identity top_back_to_b
   top_feedback top_straddle \
   top_rb1_noise \
   top_adc_gap_phase top_abort_full_fifo top_stall_reset_beat top_holdoff_after_reset top_reserve_room \
-  top_irb_x90 top_irb_4096 top_weights_window top_rb1_decay
+  top_irb_x90 top_irb_4096 top_weights_window top_rb1_decay \
+  top_abort_long_readout top_abort_sweep top_reset_sweep top_abort_random top_ro_windows \
+  top_edges top_rejection_boundary
 
 TESTS += $(TOP_TESTS)
 $(foreach t,$(TOP_TESTS),$(eval $(t)_TOP := tb))
@@ -25,3 +27,30 @@ top_rb1_decay_ARGS += +RECORD_DUMP=$(BUILD)/test/top_rb1_decay.records +WATCHDOG
 top-verilator:
 	verilator --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
 	  rtl/lint.vlt dv/top/tb.vlt -f dv/top/tb.f --top-module tb -Mdir $(BUILD)/verilator -o Vtb
+
+# LONG RANDOM RUNS
+# Outside make test: many seeds of the random abort test with long rounds, and the sweeps with
+# long sequences and finer reset steps.
+LONG_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
+LONG_TESTS := $(foreach s,$(LONG_SEEDS),top_abort_random_s$(s)) top_abort_sweep_long \
+  top_reset_sweep_long
+
+$(foreach t,$(LONG_TESTS),$(eval $(t)_TOP := tb))
+$(foreach t,$(LONG_TESTS),$(eval $(t)_DUT := jrb_top))
+$(foreach s,$(LONG_SEEDS),$(eval top_abort_random_s$(s)_SEED := $(s)))
+$(foreach s,$(LONG_SEEDS),$(eval top_abort_random_s$(s)_ARGS = $$(TOP_ARGS) +TEST=top_abort_random \
+  +SEED=$(s) +ROUNDS=150 +WATCHDOG=20000000))
+top_abort_sweep_long_SEED := 2
+top_abort_sweep_long_ARGS = $(TOP_ARGS) +TEST=top_abort_sweep +LONG_SEQUENCES +SPAN=1400 \
+  +WATCHDOG=20000000
+top_reset_sweep_long_SEED := 3
+top_reset_sweep_long_ARGS = $(TOP_ARGS) +TEST=top_reset_sweep +SPAN=200 +STEP=2 +WATCHDOG=20000000
+
+.PHONY: long
+long:
+	@mkdir -p $(BUILD)/test
+	@$(MAKE) -s -k --no-print-directory -j$(JOBS) $(addprefix run-,$(LONG_TESTS)) || true
+	@fail=0; for t in $(LONG_TESTS); do \
+	  [ "$$(cat $(BUILD)/test/$$t.result 2>/dev/null)" = pass ] || { fail=$$((fail+1)); echo "failed: $$t"; }; \
+	done; \
+	echo "$$(( $(words $(LONG_TESTS)) - fail )) passed, $$fail failed"; [ $$fail -eq 0 ]
