@@ -592,33 +592,44 @@ Demodulator
          - per tone
          - total
          - operands
+         - built as
        * - lane mix ``x r_k``
          - 10
          - 80
          - 12 x 19
+         - two 12 x 10
        * - weight multiply ``s_n V_n``
          - 4
          - 32
          - 22 x 20
+         - four 11 x 10
        * - combined weight ``W_n p_n``
          - 4
          - 32
          - 16 x 19
+         - two 16 x 10
        * - first-order correction
          - 2
          - 16
          - 16 x 22
+         - two 16 x 11
        * - residual phase to radians
          - 1
          - 8
          - 15 bits by a constant
+         - one
        * - octant tables (one read a cycle each)
          - 2
          - 16
          - 256 x 21 bits
+         - one
 
-    This is 160 multipliers plus eight constant ones, where phasors computed
-    lane by lane need about 240 multipliers and 96 table reads a cycle.
+    Each multiply is split on operand halves, the low half unsigned, into
+    partial products that the following adder stage sums exactly, because a
+    whole product with its final carry chain does not fit one 3.0 ns stage.
+    This is 160 multipliers (384 partial products) plus eight constant ones,
+    where phasors computed lane by lane need about 240 multipliers and 96
+    table reads a cycle.
 
     .. list-table:: Word widths and rounding points
        :header-rows: 1
@@ -692,17 +703,24 @@ Demodulator
          - 183.2
          - 48.9% (2^-15.0 FS)
 
-    The unit test ``demod_accuracy`` measures a worst error of 8.1e-6 FS
-    (2^-16.9) over 55 readouts at seed 1, and 1.4e-5 FS (2^-16.1) over seeds
+    The unit test ``demod_accuracy`` measures a worst error of 1.4e-5 FS
+    (2^-16.1) over 55 readouts at seed 1, which is also the worst over seeds
     1 to 8. It fails above ``2^-14 FS`` and also above the design bound of
     ``2^-15 FS``.
 
-    ``iq.valid`` is asserted in cycle ``T_L + 8`` (input register, mix and
-    pair sums, lane sum, weight multiply, sum and rounding, accumulation,
-    output register), and ``meas.win_end`` in cycle ``T_L + 1``. An abort in
-    a cycle ``A`` that holds a window beat makes ``A`` the last beat, with
-    its samples not integrated, so ``win_end`` follows at ``A + 1`` and
-    ``iq.valid`` at ``A + 8``. An abort during RO_DELAY has no effect.
+    ``iq.valid`` is asserted in cycle ``T_L + 10`` (input register, lane
+    partial products, pair sums, lane sum, weight partial products, product
+    sums, rounding, low accumulator half, high accumulator half, output
+    register), and ``meas.win_end`` in cycle ``T_L + 1``. An abort in a
+    cycle ``A`` that holds a window beat makes ``A`` the last beat, with its
+    samples not integrated, so ``win_end`` follows at ``A + 1`` and
+    ``iq.valid`` at ``A + 10``. An abort during RO_DELAY has no effect.
+
+    The accumulator is added in two 20-bit halves, the high half one cycle
+    after the low half with the low carry registered, and the high half
+    decides saturation. When it clamps, the low half is already taking the
+    next beat and selects a sum with the clamped low bits instead. The
+    result equals a 40-bit add saturated at every beat.
 
     RO_DELAY may be 0. The combined weights of a window are computed in a
     loop from beat 0 to RO_BEATS - 1, eight beats ahead of the samples, and

@@ -20,9 +20,9 @@ module jrb_demod
   localparam int unsigned PAIR_W = SAMPLE_W + ROT_W + 1;
   localparam int unsigned SUM_FRAC = 7;  // beat sum fraction bits
   localparam int unsigned SUM_W = SAMPLE_W + 3 + SUM_FRAC;
-  localparam int unsigned DONE_DELAY = 7;
+  localparam int unsigned DONE_DELAY = DEMOD_LATENCY - 1;  // follows the depth of the tone pipeline
 
-  if (DONE_DELAY + 1 > DEMOD_LATENCY_MAX) begin : g_latency_check
+  if (DEMOD_LATENCY > DEMOD_LATENCY_MAX) begin : g_latency_check
     $error("readout latency exceeds DEMOD_LATENCY_MAX");
   end
 

@@ -2,9 +2,9 @@
 module jrb_demod_acc
   import jrb_pkg::*;
 #(
-    parameter int unsigned SUM_W = 23,
+    parameter int unsigned SUM_W = 22,
     parameter int unsigned VEC_W = 20,
-    parameter int unsigned SHIFT = 11   // product fraction bits above ACC_FRAC
+    parameter int unsigned SHIFT = 10   // product fraction bits above ACC_FRAC
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -19,60 +19,148 @@ module jrb_demod_acc
     output logic                    saturated
 );
 
+  localparam int unsigned SUM_LOW_W = SUM_W / 2;  // unsigned low halves of the operands
+  localparam int unsigned VEC_LOW_W = VEC_W / 2;
+  localparam int unsigned PART_W = SUM_W - SUM_LOW_W + VEC_W - VEC_LOW_W + 1;
   localparam int unsigned PROD_W = SUM_W + VEC_W;
   localparam int unsigned DOT_W = PROD_W + 1;
   localparam int unsigned STEP_W = DOT_W - SHIFT;
-  localparam logic signed [ACC_W:0] ACC_MAX = {2'b00, {(ACC_W - 1) {1'b1}}};
-  localparam logic signed [ACC_W:0] ACC_MIN = {2'b11, {(ACC_W - 1) {1'b0}}};
+  localparam int unsigned ACC_LOW_W = ACC_W / 2;
+  localparam int unsigned ACC_HIGH_W = ACC_W - ACC_LOW_W;
+  localparam int unsigned STEP_HIGH_W = STEP_W - ACC_LOW_W;
+  localparam int unsigned LESS_W = ACC_LOW_W + SHIFT;
 
-  // WEIGHT PRODUCTS
-  logic signed [PROD_W-1:0] rr;
-  logic signed [PROD_W-1:0] ii;
-  logic signed [PROD_W-1:0] ri;
-  logic signed [PROD_W-1:0] ir;
-  logic                     beat_5;
-  logic                     first_5;
+  // PARTIAL PRODUCTS
+  // Both operands are split in halves, so each weight multiply is four small
+  // multiplies whose carry chains are short. Index 0 to 3 are re x re, im x im,
+  // re x im and im x re.
+  logic signed [          SUM_W-1:0] sum_op  [4];
+  logic signed [          VEC_W-1:0] vec_op  [4];
+  logic signed [        SUM_LOW_W:0] sum_lo  [4];
+  logic signed [SUM_W-SUM_LOW_W-1:0] sum_hi  [4];
+  logic signed [        VEC_LOW_W:0] vec_lo  [4];
+  logic signed [VEC_W-VEC_LOW_W-1:0] vec_hi  [4];
+  logic signed [         PART_W-1:0] part_ll [4];
+  logic signed [         PART_W-1:0] part_lh [4];
+  logic signed [         PART_W-1:0] part_hl [4];
+  logic signed [         PART_W-1:0] part_hh [4];
+  logic                              beat_5;
+  logic                              first_5;
 
-  always_ff @(posedge clk) begin
-    rr <= PROD_W'(sum_re) * PROD_W'(vec_re);
-    ii <= PROD_W'(sum_im) * PROD_W'(vec_im);
-    ri <= PROD_W'(sum_re) * PROD_W'(vec_im);
-    ir <= PROD_W'(sum_im) * PROD_W'(vec_re);
+  assign sum_op = '{sum_re, sum_im, sum_re, sum_im};
+  assign vec_op = '{vec_re, vec_im, vec_im, vec_re};
+
+  always_comb begin
+    for (int p = 0; p < 4; p++) begin
+      sum_lo[p] = {1'b0, sum_op[p][SUM_LOW_W-1:0]};
+      sum_hi[p] = sum_op[p][SUM_W-1:SUM_LOW_W];
+      vec_lo[p] = {1'b0, vec_op[p][VEC_LOW_W-1:0]};
+      vec_hi[p] = vec_op[p][VEC_W-1:VEC_LOW_W];
+    end
   end
 
-  // ROUND TO ACCUMULATOR SCALE
-  logic signed [ DOT_W-1:0] dot_i;
-  logic signed [ DOT_W-1:0] dot_q;
-  logic signed [STEP_W-1:0] step_i;
-  logic signed [STEP_W-1:0] step_q;
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 4; p++) begin
+      part_ll[p] <= PART_W'(sum_lo[p]) * PART_W'(vec_lo[p]);
+      part_lh[p] <= PART_W'(sum_lo[p]) * PART_W'(vec_hi[p]);
+      part_hl[p] <= PART_W'(sum_hi[p]) * PART_W'(vec_lo[p]);
+      part_hh[p] <= PART_W'(sum_hi[p]) * PART_W'(vec_hi[p]);
+    end
+  end
+
+  // PRODUCT SUMS
+  logic signed [PROD_W-1:0] prod    [4];
   logic                     beat_6;
   logic                     first_6;
 
-  assign dot_i = DOT_W'(rr) - DOT_W'(ii) + (DOT_W'(1) <<< (SHIFT - 1));
-  assign dot_q = DOT_W'(ri) + DOT_W'(ir) + (DOT_W'(1) <<< (SHIFT - 1));
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 4; p++) begin
+      prod[p] <= (PROD_W'(part_hh[p]) <<< (SUM_LOW_W + VEC_LOW_W))
+          + (PROD_W'(part_hl[p]) <<< SUM_LOW_W) + (PROD_W'(part_lh[p]) <<< VEC_LOW_W)
+          + PROD_W'(part_ll[p]);
+    end
+  end
+
+  // ROUND TO ACCUMULATOR SCALE
+  logic signed [    DOT_W-1:0] dot_i;
+  logic signed [    DOT_W-1:0] dot_q;
+  logic signed [   STEP_W-1:0] step     [2];
+  logic        [   LESS_W-1:0] dot_less [2];
+  logic        [ACC_LOW_W-1:0] step_less[2];  // low bits of step - 1
+  logic                        beat_7;
+  logic                        first_7;
+
+  assign dot_i = DOT_W'(prod[0]) - DOT_W'(prod[1]) + (DOT_W'(1) <<< (SHIFT - 1));
+  assign dot_q = DOT_W'(prod[2]) + DOT_W'(prod[3]) + (DOT_W'(1) <<< (SHIFT - 1));
+
+  // Form the low bits of step - 1 here, from the low product bits. Formed from the
+  // step in the accumulate stage, they let synthesis share one adder with the low
+  // accumulator sum and move that adder behind the saturation decision.
+  assign dot_less[0] = LESS_W'(prod[0]) - LESS_W'(prod[1]) - (LESS_W'(1) <<< (SHIFT - 1));
+  assign dot_less[1] = LESS_W'(prod[2]) + LESS_W'(prod[3]) - (LESS_W'(1) <<< (SHIFT - 1));
 
   always_ff @(posedge clk) begin
-    step_i <= STEP_W'(dot_i >>> SHIFT);
-    step_q <= STEP_W'(dot_q >>> SHIFT);
+    step[0] <= STEP_W'(dot_i >>> SHIFT);
+    step[1] <= STEP_W'(dot_q >>> SHIFT);
+    for (int c = 0; c < 2; c++) step_less[c] <= dot_less[c][LESS_W-1:SHIFT];
   end
 
   // ACCUMULATE
-  logic signed [ACC_W:0] next_i;
-  logic signed [ACC_W:0] next_q;
-  logic                  over_i;
-  logic                  over_q;
+  // The accumulator is added in two halves, the high half one cycle after the low
+  // half with the low carry registered. The high half decides saturation. When it
+  // clamps, the low half is already taking the next beat, so it selects a sum with
+  // the clamped low bits that was formed alongside its own. Window beats are
+  // consecutive, so a clamp without a low beat only needs the output copy.
+  logic        [  ACC_LOW_W-1:0] acc_low    [2];
+  logic                          carry      [2];
+  logic signed [STEP_HIGH_W-1:0] step_high  [2];
+  logic        [  ACC_LOW_W-1:0] acc_low_out[2];
+  logic signed [ ACC_HIGH_W-1:0] acc_high   [2];
+  logic signed [   ACC_HIGH_W:0] high_sum   [2];
+  logic                          clamp_max  [2];
+  logic                          clamp_min  [2];
+  logic        [    ACC_LOW_W:0] low_sum    [2];
+  logic                          beat_8;
+  logic                          first_8;
 
-  assign next_i = first_6 ? (ACC_W + 1)'(step_i) : (ACC_W + 1)'(acc_i) + (ACC_W + 1)'(step_i);
-  assign next_q = first_6 ? (ACC_W + 1)'(step_q) : (ACC_W + 1)'(acc_q) + (ACC_W + 1)'(step_q);
-  assign over_i = next_i[ACC_W] != next_i[ACC_W-1];
-  assign over_q = next_q[ACC_W] != next_q[ACC_W-1];
-
-  always_ff @(posedge clk) begin
-    if (beat_6) begin
-      acc_i <= over_i ? ACC_W'(next_i[ACC_W] ? ACC_MIN : ACC_MAX) : ACC_W'(next_i);
-      acc_q <= over_q ? ACC_W'(next_q[ACC_W] ? ACC_MIN : ACC_MAX) : ACC_W'(next_q);
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      high_sum[c] = (first_8 ? '0 : (ACC_HIGH_W + 1)'(acc_high[c])) + (ACC_HIGH_W + 1)'(step_high[c])
+          + (ACC_HIGH_W + 1)'(carry[c]);
+      clamp_max[c] = beat_8 && high_sum[c][ACC_HIGH_W:ACC_HIGH_W-1] == 2'b01;
+      clamp_min[c] = beat_8 && high_sum[c][ACC_HIGH_W:ACC_HIGH_W-1] == 2'b10;
+      low_sum[c] = {1'b0, acc_low[c]} + {1'b0, step[c][ACC_LOW_W-1:0]};
     end
   end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (beat_7) begin
+        step_high[c] <= step[c][STEP_W-1:ACC_LOW_W];
+        if (first_7) {carry[c], acc_low[c]} <= {1'b0, step[c][ACC_LOW_W-1:0]};
+        else if (clamp_max[c])
+          {carry[c], acc_low[c]} <= {step[c][ACC_LOW_W-1:0] != '0, step_less[c]};
+        else if (clamp_min[c]) {carry[c], acc_low[c]} <= {1'b0, step[c][ACC_LOW_W-1:0]};
+        else {carry[c], acc_low[c]} <= low_sum[c];
+      end
+
+      if (beat_8) begin
+        if (clamp_max[c]) begin
+          acc_high[c] <= {1'b0, {(ACC_HIGH_W - 1) {1'b1}}};
+          acc_low_out[c] <= '1;
+        end else if (clamp_min[c]) begin
+          acc_high[c] <= {1'b1, {(ACC_HIGH_W - 1) {1'b0}}};
+          acc_low_out[c] <= '0;
+        end else begin
+          acc_high[c] <= ACC_HIGH_W'(high_sum[c]);
+          acc_low_out[c] <= acc_low[c];
+        end
+      end
+    end
+  end
+
+  assign acc_i = {acc_high[0], acc_low_out[0]};
+  assign acc_q = {acc_high[1], acc_low_out[1]};
 
   // CONTROL
   always_ff @(posedge clk) begin
@@ -81,13 +169,21 @@ module jrb_demod_acc
       first_5 <= 1'b0;
       beat_6 <= 1'b0;
       first_6 <= 1'b0;
+      beat_7 <= 1'b0;
+      first_7 <= 1'b0;
+      beat_8 <= 1'b0;
+      first_8 <= 1'b0;
       saturated <= 1'b0;
     end else begin
       beat_5 <= beat;
       first_5 <= first;
       beat_6 <= beat_5;
       first_6 <= first_5;
-      saturated <= beat_6 && (over_i || over_q);
+      beat_7 <= beat_6;
+      first_7 <= first_6;
+      beat_8 <= beat_7;
+      first_8 <= first_7;
+      saturated <= clamp_max[0] || clamp_min[0] || clamp_max[1] || clamp_min[1];
     end
   end
 

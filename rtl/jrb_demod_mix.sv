@@ -15,31 +15,44 @@ module jrb_demod_mix
 );
 
   // INPUT REGISTER
-  // Every tone keeps its own copy of the beat to hold the fanout of each sample bit
-  // to ten multipliers.
+  // Every tone registers its own copy of the beat, but synthesis merges the copies of
+  // all tones and shares the multiplier recoding among the 16 products of a lane.
   logic signed [SAMPLE_W-1:0] sample[NLANE];
 
   always_ff @(posedge clk) sample <= beat_data;
 
   // LANE PRODUCTS
-  logic signed [PROD_W-1:0] prod_re[NLANE];
-  logic signed [PROD_W-1:0] prod_im[NLANE];
+  // Each rotation is split in halves to shorten the carry chains behind that fanout.
+  // The two partial products are summed with the lane pair.
+  localparam int unsigned ROT_LOW_W = ROT_W / 2;  // unsigned low half of the rotation
+  localparam int unsigned PART_W = SAMPLE_W + ROT_W - ROT_LOW_W + 1;
+
+  logic signed [PART_W-1:0] part_lo_re[NLANE];
+  logic signed [PART_W-1:0] part_hi_re[NLANE];
+  logic signed [PART_W-1:0] part_lo_im[NLANE];
+  logic signed [PART_W-1:0] part_hi_im[NLANE];
 
   // Lane 0 has no rotation: the beat phasor reaches it through the weight.
   always_ff @(posedge clk) begin
-    prod_re[0] <= PROD_W'(sample[0]) <<< (ROT_W - 1);
-    prod_im[0] <= '0;
+    part_lo_re[0] <= '0;
+    part_hi_re[0] <= PART_W'(sample[0]) <<< (ROT_W - 1 - ROT_LOW_W);
+    part_lo_im[0] <= '0;
+    part_hi_im[0] <= '0;
     for (int k = 1; k < NLANE; k++) begin
-      prod_re[k] <= PROD_W'(sample[k]) * PROD_W'(rot_re[k]);
-      prod_im[k] <= PROD_W'(sample[k]) * PROD_W'(rot_im[k]);
+      part_lo_re[k] <= PART_W'(sample[k]) * PART_W'(signed'({1'b0, rot_re[k][ROT_LOW_W-1:0]}));
+      part_hi_re[k] <= PART_W'(sample[k]) * PART_W'(signed'(rot_re[k][ROT_W-1:ROT_LOW_W]));
+      part_lo_im[k] <= PART_W'(sample[k]) * PART_W'(signed'({1'b0, rot_im[k][ROT_LOW_W-1:0]}));
+      part_hi_im[k] <= PART_W'(sample[k]) * PART_W'(signed'(rot_im[k][ROT_W-1:ROT_LOW_W]));
     end
   end
 
   // PAIR SUMS
   always_ff @(posedge clk) begin
     for (int p = 0; p < NLANE / 2; p++) begin
-      pair_re[p] <= PAIR_W'(prod_re[2*p]) + PAIR_W'(prod_re[2*p+1]);
-      pair_im[p] <= PAIR_W'(prod_im[2*p]) + PAIR_W'(prod_im[2*p+1]);
+      pair_re[p] <= (PAIR_W'(part_hi_re[2*p]) <<< ROT_LOW_W) + PAIR_W'(part_lo_re[2*p])
+          + (PAIR_W'(part_hi_re[2*p+1]) <<< ROT_LOW_W) + PAIR_W'(part_lo_re[2*p+1]);
+      pair_im[p] <= (PAIR_W'(part_hi_im[2*p]) <<< ROT_LOW_W) + PAIR_W'(part_lo_im[2*p])
+          + (PAIR_W'(part_hi_im[2*p+1]) <<< ROT_LOW_W) + PAIR_W'(part_lo_im[2*p+1]);
     end
   end
 

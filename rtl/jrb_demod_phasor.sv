@@ -16,7 +16,8 @@ module jrb_demod_phasor
   localparam int unsigned DELTA_W = 15;  // residual, 2^-26 turn
   localparam int unsigned RAD_W = 16;  // residual, 2^-24 rad
   localparam logic signed [17:0] TWO_PI_Q = 18'sd102944;  // 2 pi 2^14
-  localparam int unsigned PROD_W = RAD_W + TRIG_W;
+  localparam int unsigned TRIG_LOW_W = TRIG_W / 2;  // unsigned low half of sine and cosine
+  localparam int unsigned PART_W = RAD_W + TRIG_LOW_W + 1;
   localparam int unsigned SUM_W = TRIG_W + 25;
   localparam int unsigned OUT_SHIFT = 45 - (OUT_W - 1);
   localparam logic signed [OUT_W:0] OUT_MAX = (OUT_W + 1)'((1 << (OUT_W - 1)) - 1);
@@ -102,16 +103,22 @@ module jrb_demod_phasor
   end
 
   // CORRECTION PRODUCTS
-  logic signed [TRIG_W-1:0] cos_3;
-  logic signed [TRIG_W-1:0] sin_3;
-  logic signed [PROD_W-1:0] rad_sin_3;
-  logic signed [PROD_W-1:0] rad_cos_3;
+  // Each product is formed as two partial products on the halves of the table value,
+  // which are summed with the rounding below.
+  logic signed [ SUM_W-1:0] cos_base_3;
+  logic signed [ SUM_W-1:0] sin_base_3;
+  logic signed [PART_W-1:0] rad_sin_lo_3;
+  logic signed [PART_W-1:0] rad_sin_hi_3;
+  logic signed [PART_W-1:0] rad_cos_lo_3;
+  logic signed [PART_W-1:0] rad_cos_hi_3;
 
   always_ff @(posedge clk) begin
-    cos_3 <= cos_2;
-    sin_3 <= sin_2;
-    rad_sin_3 <= PROD_W'(rad_2) * PROD_W'(sin_2);
-    rad_cos_3 <= PROD_W'(rad_2) * PROD_W'(cos_2);
+    cos_base_3   <= (SUM_W'(cos_2) <<< 24) + (SUM_W'(1) <<< (OUT_SHIFT - 1));
+    sin_base_3   <= -(SUM_W'(sin_2) <<< 24) + (SUM_W'(1) <<< (OUT_SHIFT - 1));
+    rad_sin_lo_3 <= PART_W'(rad_2) * PART_W'(signed'({1'b0, sin_2[TRIG_LOW_W-1:0]}));
+    rad_sin_hi_3 <= PART_W'(rad_2) * PART_W'(signed'(sin_2[TRIG_W-1:TRIG_LOW_W]));
+    rad_cos_lo_3 <= PART_W'(rad_2) * PART_W'(signed'({1'b0, cos_2[TRIG_LOW_W-1:0]}));
+    rad_cos_hi_3 <= PART_W'(rad_2) * PART_W'(signed'(cos_2[TRIG_W-1:TRIG_LOW_W]));
   end
 
   // SUM, ROUND AND CLAMP
@@ -120,8 +127,8 @@ module jrb_demod_phasor
   logic signed [  OUT_W:0] re_round;
   logic signed [  OUT_W:0] im_round;
 
-  assign re_sum   = (SUM_W'(cos_3) <<< 24) - SUM_W'(rad_sin_3) + (SUM_W'(1) <<< (OUT_SHIFT - 1));
-  assign im_sum   = -(SUM_W'(sin_3) <<< 24) - SUM_W'(rad_cos_3) + (SUM_W'(1) <<< (OUT_SHIFT - 1));
+  assign re_sum   = cos_base_3 - (SUM_W'(rad_sin_hi_3) <<< TRIG_LOW_W) - SUM_W'(rad_sin_lo_3);
+  assign im_sum   = sin_base_3 - (SUM_W'(rad_cos_hi_3) <<< TRIG_LOW_W) - SUM_W'(rad_cos_lo_3);
   assign re_round = (OUT_W + 1)'(re_sum >>> OUT_SHIFT);
   assign im_round = (OUT_W + 1)'(im_sum >>> OUT_SHIFT);
 

@@ -33,8 +33,9 @@ module jrb_demod_prefetch
   localparam int unsigned WORD_W = $clog2(WORDS);
   localparam int unsigned CREDIT_W = $clog2(DEPTH + 1);
   localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned WPROD_W = WEIGHT_W + ROT_W;
-  localparam int unsigned WSUM_W = WPROD_W + 1;
+  localparam int unsigned WSUM_W = WEIGHT_W + ROT_W + 1;
+  localparam int unsigned PHASOR_LOW_W = ROT_W / 2;  // unsigned low half of the phasor
+  localparam int unsigned WPART_W = WEIGHT_W + ROT_W - PHASOR_LOW_W + 1;
   localparam int unsigned WSHIFT = WEIGHT_W - 1;
 
   // HOST ACCESS
@@ -139,13 +140,25 @@ module jrb_demod_prefetch
     end
   end
 
+  // The phase step is chosen a cycle ahead, because selecting it in front of the
+  // adder put the fetch state and its fanout ahead of a 32-bit carry chain. Any
+  // tone change restarts the rotations, which take longer than ftw_six to settle.
+  logic [NQ-1:0][NCO_W-1:0] phase_step;
+  logic                     rot_next;
+
+  assign rot_next = restart || (fetch_rot && !(issue_rot && rot_lane == 3'(NLANE - 1)));
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NQ; q++) phase_step[q] <= rot_next ? ftw[q] : ftw_six[q];
+  end
+
   always_ff @(posedge clk) begin
     for (int q = 0; q < NQ; q++) begin
       if (restart) phase_next[q] <= ftw[q];
       else if (issue_rot)
-        phase_next[q] <= rot_lane == 3'(NLANE - 1) ? phase[q] : phase_next[q] + ftw[q];
+        phase_next[q] <= rot_lane == 3'(NLANE - 1) ? phase[q] : phase_next[q] + phase_step[q];
       else if (issue_beat)
-        phase_next[q] <= beat_n == beat_last ? phase[q] : phase_next[q] + ftw_six[q];
+        phase_next[q] <= beat_n == beat_last ? phase[q] : phase_next[q] + phase_step[q];
     end
   end
 
@@ -261,26 +274,46 @@ module jrb_demod_prefetch
   end
 
   // COMBINED WEIGHT
-  logic signed [WPROD_W-1:0] wr_pr  [NQ];
-  logic signed [WPROD_W-1:0] wq_pi  [NQ];
-  logic signed [WPROD_W-1:0] wr_pi  [NQ];
-  logic signed [WPROD_W-1:0] wq_pr  [NQ];
-  logic signed [ WSUM_W-1:0] comb_re[NQ];
-  logic signed [ WSUM_W-1:0] comb_im[NQ];
-
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < NQ; q++) begin
-      wr_pr[q] <= WPROD_W'(wi_s[q][4]) * WPROD_W'(phasor_re[q]);
-      wq_pi[q] <= WPROD_W'(wq_s[q][4]) * WPROD_W'(phasor_im[q]);
-      wr_pi[q] <= WPROD_W'(wi_s[q][4]) * WPROD_W'(phasor_im[q]);
-      wq_pr[q] <= WPROD_W'(wq_s[q][4]) * WPROD_W'(phasor_re[q]);
-    end
-  end
+  // Each product is formed as two partial products on the halves of the phasor,
+  // summed with the rounding. Index 0 to 3 are wi x re, wq x im, wi x im and wq x re.
+  logic signed [WEIGHT_W-1:0] weight_op[NQ] [4];
+  logic signed [   ROT_W-1:0] phasor_op[NQ] [4];
+  logic signed [ WPART_W-1:0] wpart_lo [NQ] [4];
+  logic signed [ WPART_W-1:0] wpart_hi [NQ] [4];
+  logic signed [  WSUM_W-1:0] wpart_lo_ext[NQ] [4];
+  logic signed [  WSUM_W-1:0] wpart_hi_ext[NQ] [4];
+  logic signed [  WSUM_W-1:0] comb_re  [NQ];
+  logic signed [  WSUM_W-1:0] comb_im  [NQ];
 
   always_comb begin
     for (int q = 0; q < NQ; q++) begin
-      comb_re[q] = WSUM_W'(wr_pr[q]) - WSUM_W'(wq_pi[q]) + (WSUM_W'(1) <<< (WSHIFT - 1));
-      comb_im[q] = WSUM_W'(wr_pi[q]) + WSUM_W'(wq_pr[q]) + (WSUM_W'(1) <<< (WSHIFT - 1));
+      weight_op[q] = '{wi_s[q][4], wq_s[q][4], wi_s[q][4], wq_s[q][4]};
+      phasor_op[q] = '{phasor_re[q], phasor_im[q], phasor_im[q], phasor_re[q]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NQ; q++) begin
+      for (int p = 0; p < 4; p++) begin
+        wpart_lo[q][p] <= WPART_W'(weight_op[q][p])
+            * WPART_W'(signed'({1'b0, phasor_op[q][p][PHASOR_LOW_W-1:0]}));
+        wpart_hi[q][p] <= WPART_W'(weight_op[q][p])
+            * WPART_W'(signed'(phasor_op[q][p][ROT_W-1:PHASOR_LOW_W]));
+      end
+    end
+  end
+
+  // Written as one sum so that synthesis builds a single carry chain.
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      for (int p = 0; p < 4; p++) begin
+        wpart_lo_ext[q][p] = WSUM_W'(wpart_lo[q][p]);
+        wpart_hi_ext[q][p] = WSUM_W'(wpart_hi[q][p]) <<< PHASOR_LOW_W;
+      end
+      comb_re[q] = wpart_hi_ext[q][0] + wpart_lo_ext[q][0] - wpart_hi_ext[q][1] - wpart_lo_ext[q][1]
+          + (WSUM_W'(1) <<< (WSHIFT - 1));
+      comb_im[q] = wpart_hi_ext[q][2] + wpart_lo_ext[q][2] + wpart_hi_ext[q][3] + wpart_lo_ext[q][3]
+          + (WSUM_W'(1) <<< (WSHIFT - 1));
     end
   end
 

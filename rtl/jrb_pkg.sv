@@ -58,7 +58,7 @@ package jrb_pkg;
   localparam int unsigned SETTLE_W = 16;
   localparam int unsigned FB_LATENCY = 24;  // last window beat to reset beat, cycles
   localparam int unsigned DEMOD_LATENCY_MAX = 14;  // last window beat to I/Q valid
-  localparam int unsigned DEMOD_LATENCY = 8;
+  localparam int unsigned DEMOD_LATENCY = 10;
   localparam int unsigned DISC_LATENCY_MAX = 6;  // I/Q valid to state valid
   localparam int unsigned OPQ_DEPTH = 16;
   localparam int unsigned EMIT_IN_DEPTH = 8;  // Clifford credits per group, a power of two

@@ -7,7 +7,7 @@ module tb_demod;
   localparam real BOUND = 1.0 / 16384.0;  // of full scale
   localparam real DESIGN_BOUND = 1.0 / 32768.0;  // worst case of the error split
   localparam int unsigned READ_LATENCY = 3;
-  localparam int unsigned IQ_LATENCY = 8;  // last window beat to iq.valid
+  localparam int unsigned IQ_LATENCY = DEMOD_LATENCY;  // last window beat to iq.valid
   localparam int unsigned PRIME_CYCLES = 32;
   localparam int unsigned READY_CYCLES = 11;  // weight write request to first window beat
   localparam int unsigned ABORT_READY_CYCLES = 13;  // abort closing a window to first beat

@@ -2,7 +2,7 @@
 module jrb_demod_chk
   import jrb_pkg::*;
 #(
-    parameter int unsigned DONE_DELAY = 7,
+    parameter int unsigned DONE_DELAY = DEMOD_LATENCY - 1,
     parameter int unsigned READ_LATENCY = 3,
     parameter int unsigned DEPTH = 8
 ) (
