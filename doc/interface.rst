@@ -126,26 +126,23 @@ AXI4-Lite
     two handshakes, and the write takes effect in that cycle. RVALID comes 3
     cycles after the AR handshake with the register value of the cycle after
     it. A weight read takes about 8 cycles and a weight write about 9. A new
-    AW, W or AR is accepted from the cycle after the B or R handshake. A read
-    and a write in the same cycle are both served, and the order between them
-    is free. Writes honor WSTRB byte lanes, and a pulse bit acts when its byte
-    lane is strobed.
+    AW and W are accepted from the cycle after the B handshake, and a new AR
+    from the cycle after the R handshake. Writes honor WSTRB byte lanes, and
+    a pulse bit acts when its byte lane is strobed.
 
 Status timing
     STATUS.BUSY follows the engine one cycle late, and the sequencer sees a
     pushed job one cycle after B. The counters are read through an input
     register, and ERR.LATE, MISSED and ADC are set two cycles after their
     counter changes. IRQ_STATUS.error is set by every event that sets an ERR
-    bit, even if the bit was already set; a set and a W1C clear of one bit in
-    the same cycle leave it set. ``irq`` follows IRQ_STATUS and IRQ_MASK one
-    cycle later. A PUSH waits for a weight read in flight, and a weight access
-    that meets a PUSH in the same cycle is ordered after it and refused with
-    BUSY.
+    bit, even if the bit was already set. ``irq`` follows IRQ_STATUS and
+    IRQ_MASK one cycle later.
 
 Result stream
     A record is presented only once all of its beats are in the FIFO, and
     TVALID stays high through the record. TLAST marks the last beat of each
-    record. The 64-beat capacity includes the output register.
+    record. The FIFO capacity given in the Jewelry-RB specification
+    (Results) includes the output register.
 
 AWG stream
     Inside a shot TVALID is high in every cycle from the TUSER beat to the
@@ -153,8 +150,8 @@ AWG stream
     the reset beat TVALID is low.
 
 ADC
-    There is no backpressure. ``adc_valid`` low inside a readout window is a
-    missing beat; outside a window the input is ignored.
+    There is no backpressure. Readout windows and missing beats are defined
+    in the Jewelry-RB specification, Timeline.
 
 AWG beat
 --------
@@ -280,9 +277,9 @@ Registers
 
 Addresses are byte offsets. Access: RO read only (writes ignored, OKAY), RW,
 W1C (write 1 to clear), WP (write 1 to pulse, reads 0). Staging registers can
-be written at any time; PUSH copies them into the job queue. Calibration
+be written at any time, and PUSH copies them into the job queue. Calibration
 registers (C) can be read at any time and written only while the engine is
-idle (STATUS.BUSY low); a write while busy gets SLVERR and has no effect.
+idle (STATUS.BUSY low), as given under Refusals.
 
 .. list-table::
    :header-rows: 1
@@ -311,8 +308,9 @@ idle (STATUS.BUSY low); a write while busy gets SLVERR and has no effect.
      - STATUS
      - RO
      - 0
-     - 0 BUSY (a job queued or running, or an abort unwinding), 3:1 queued
-       jobs (0 to 4), 4 ABORTING
+     - 0 BUSY (a job queued or running, or an abort unwinding), 3:1 jobs
+       in the queue (0 to 4, the running job and dropped jobs waiting for
+       their job-end record included), 4 ABORTING
    * - 0x010
      - ERR
      - W1C
@@ -323,7 +321,7 @@ idle (STATUS.BUSY low); a write while busy gets SLVERR and has no effect.
      - IRQ_STATUS
      - W1C
      - 0
-     - 0 job done, 1 job aborted, 2 error (set when any ERR bit is set)
+     - 0 job done, 1 job aborted, 2 error
    * - 0x018
      - IRQ_MASK
      - RW
@@ -459,8 +457,7 @@ idle (STATUS.BUSY low); a write while busy gets SLVERR and has no effect.
      - WEIGHT[q][n], n = 0..1023
      - C
      - undefined
-     - 15:0 wi, 31:16 wq of entry n of tone q (memory row n/4, bits
-       32(n mod 4) + 31 : 32(n mod 4))
+     - 15:0 wi, 31:16 wq of entry n of tone q
 
 Counters are 32 bits and wrap. Any other address is unmapped.
 
@@ -488,63 +485,115 @@ bit named.
        outside 1 to 1,024 (while idle)
      - RANGE
 
-A descriptor is bad when: the mode is RB2 (two-qubit RB is not available in
-this release); the group mask is 0; in a pair mode a mask bit above 3 is
-set; the number of lengths is 0 or above 16 (RB modes); a used length is 0
-or above 4,096 (RB modes); the sequence count is 0 or above 256; the shot
-count is 0; interleaving is on with an index of 24 or more (RB1) or of
-11,520 or more (RB2); two enabled groups use the same physical qubit, or the
-two qubits of an enabled pair are the same.
+A descriptor is bad when any of these holds:
 
-The checks are made in the order ADDR, BUSY, RANGE, then the PUSH checks; a
+- the mode is RB2, which this release does not run
+- the group mask is 0, or a mask bit above 3 is set in ASSIGN2
+- in RB1, the number of lengths is 0 or above 16, or a used length is 0 or
+  above 4,096
+- the sequence count is 0 or above 256, or the shot count is 0
+- in RB1, interleaving is on with an index of 24 or more
+- two enabled groups use the same physical qubit, or the two qubits of an
+  enabled pair are the same
+
+The checks are made in the order ADDR, BUSY, RANGE, then the PUSH checks. A
 PUSH that is both over the limit and bad sets OVERFLOW and DESC together. The
 range check applies to the whole 32-bit word after the strobed bytes are
-merged. A CTRL write that holds both PUSH and ABORT does the abort first, then
-the push; if the push is refused, the abort is not done either.
+merged.
 
 Reserved bits read 0 and ignore writes. Address bits 1:0 are ignored.
 
 Meeting requests
 ----------------
 
-.. list-table::
+An abort takes effect in the cycle the B response of its CTRL write is
+presented. The phases of a shot are those of the Jewelry-RB specification,
+Timeline.
+
+.. list-table:: Host requests
    :header-rows: 1
 
    * - case
      - outcome
-   * - PUSH while the queue holds four jobs (dropped jobs waiting for their
-       job-end record included)
-     - SLVERR, OVERFLOW, nothing queued
-   * - calibration or weight access while busy
-     - SLVERR, BUSY, no effect
+   * - PUSH while the queue holds four jobs (the running job and dropped jobs
+       waiting for their job-end record included)
+     - SLVERR, OVERFLOW, nothing queued. A job retired in the cycle the PUSH
+       executes does not make room for it.
+   * - PUSH in the first cycle after reset
+     - The staging registers hold their reset values, which are a bad
+       descriptor (group mask 0), so SLVERR, DESC, nothing queued.
+   * - any other access in the first cycle after reset
+     - served normally with the reset values. The engine is idle, so
+       calibration and weight accesses are accepted.
+   * - calibration write, or weight read or write, while busy
+     - SLVERR, BUSY, no effect. Calibration reads are served.
+   * - calibration write or weight access whose execution meets the cycle in
+       which the engine turns busy or idle
+     - order free: served if the engine is idle when the access executes,
+       refused with BUSY otherwise
+   * - PUSH while a weight read is in flight
+     - the PUSH waits until the read has returned its word
+   * - PUSH and a weight read executing in the same cycle
+     - the PUSH goes first. If it is accepted, the read is refused with BUSY,
+       and otherwise it is served.
    * - staging write while a job runs
-     - accepted; the queued and running jobs keep the values they were
-       pushed with
-   * - ABORT while idle
-     - OKAY; the holdoff restarts, nothing else
-   * - ABORT during gates of a shot
-     - the shot finishes, later shots are flushed, records as the
-       specification's Abort section
-   * - ABORT during the readout delay or the reset beat wait
-     - the shot finishes normally
-   * - ABORT while a window is open
-     - the window closes at once, the readout is invalid and counted as
-       missed
-   * - ABORT while an abort unwinds
-     - OKAY, no further effect
-   * - ABORT and PUSH in one CTRL write
-     - abort first, then the push is taken as a new job
-   * - any access in the first cycle after reset
-     - served normally with reset values; a PUSH then starts its first shot
-       after a full REP_DELAY
-   * - reset during a record on the result stream
-     - the record is cut, TVALID is low during and after reset until a new
-       record is ready
-   * - read and write in the same cycle
+     - accepted. The queued and running jobs keep the values they were
+       pushed with.
+   * - register read and write in the same cycle, same address or not
      - both served, order free
-   * - a readout window whose first beat comes within 16 cycles after the B
-       response of a write to NCO_FTW, NCO_PHASE, RO_BEATS or the weight
-       window, after reset, or within 13 cycles after an abort that closed a
-       window
-     - integrated as zero, marked invalid and counted as missed (the
-       demodulator refills its combined weights then)
+   * - W1C of an ERR or IRQ_STATUS bit in the cycle an event sets it
+     - the bit stays set
+   * - ABORT and PUSH in one CTRL write
+     - the abort is done first, and the push is then queued as a new job
+       that runs after the abort has unwound. If the push is refused
+       (OVERFLOW or DESC), the abort is not done either.
+
+.. list-table:: ABORT in each phase
+   :header-rows: 1
+
+   * - ABORT takes effect
+     - outcome
+   * - while idle (no job queued or running)
+     - OKAY. The holdoff restarts with REP_DELAY, and nothing else happens.
+   * - while an earlier abort unwinds (STATUS.ABORTING)
+     - OKAY, no effect, and the holdoff is not restarted
+   * - between shots, with a job running or queued (holdoff or queue wait)
+     - No further shot starts. A job that started no shot is dropped with a
+       job-end record of zero shots, and a job that started shots is aborted
+       with partial records (Jewelry-RB specification, Abort and reset).
+   * - during the gates or the MEAS beat of a shot, TREADY stalls included
+     - The shot plays to its MEAS beat, readout and reset beat. Every later
+       shot is flushed.
+   * - during RO_DELAY
+     - the window opens and closes normally and the readout counts
+   * - while a window is open, its last beat included
+     - The window closes in that cycle, and that beat and later ones are not
+       integrated. The readout is invalid, counted as missed, and its reset
+       beat (with active reset) holds NOP in every slot.
+   * - after the window closed, up to the end of the reset X180
+     - the shot finishes normally with the reset beat it was due
+   * - in the cycle a shot's first beat is first presented
+     - That shot counts as started and finishes. No shot presents its first
+       beat in a later cycle until the abort has unwound.
+   * - with the result stream stalled and the FIFO full
+     - The job-end records of the dropped jobs wait for room. ABORTING stays
+       high and no shot starts until they are written.
+
+.. list-table:: Other meetings
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - reset during a record on the result stream
+     - the record is cut, and TVALID is low during and after reset until a
+       new record is ready
+   * - a readout window after a write to NCO_FTW, NCO_PHASE, RO_BEATS or the
+       weight window
+     - integrated normally when its first beat comes 16 cycles or more after
+       the B response of the write. An earlier window can be integrated as
+       zero, marked invalid and counted as missed, while the demodulator
+       refills its combined weights.
+   * - a readout window after an abort that closed a window
+     - integrated normally when its first beat comes 13 cycles or more after
+       the abort took effect, and otherwise integrated as zero, marked
+       invalid and counted as missed

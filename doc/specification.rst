@@ -7,22 +7,46 @@ computes the recovery gate of each, plays the sequences as native pulse
 commands on an AXI4-Stream AWG port, demodulates the frequency-multiplexed
 readout from the ADC, discriminates each qubit, and writes survival counts as
 result records on a second AXI4-Stream port. This document fixes the behavior
-seen at the ports. Port timing, registers and record formats are in the
-interface document (Jewelry-RB interface).
+behind the ports. Port timing, registers, refusals and record formats are in
+the Jewelry-RB interface document.
 
 Everything runs on one clock (``clk``, 333.33 MHz) with one synchronous
 active-low reset (``rst_n``). The ADC delivers six samples (2 GS/s) every
 cycle.
 
-Groups and qubits
------------------
+Groups and modes
+----------------
 
-There are eight physical qubits, numbered 0 to 7, and eight readout tones;
-tone ``q`` reads physical qubit ``q``. A job runs on groups. In single-qubit
+There are eight physical qubits, numbered 0 to 7, and eight readout tones.
+Tone ``q`` reads physical qubit ``q``. A job runs on groups. In single-qubit
 modes group ``g`` (0 to 7) is one qubit, ``qmap[g]``. In two-qubit modes group
-``p`` (0 to 3) is the pair ``(qmap[2p], qmap[2p+1])``; we call ``qmap[2p]`` the
-first qubit of the pair. The group mask selects the groups of a job. The
-physical qubits of the enabled groups are the enabled qubits.
+``p`` (0 to 3) is the pair ``(qmap[2p], qmap[2p+1])``, and we call ``qmap[2p]``
+the first qubit of the pair. The group mask selects the groups of a job, and
+the physical qubits of the enabled groups are the enabled qubits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - groups
+     - a shot plays
+   * - RB1
+     - up to 8 qubits
+     - a random single-qubit Clifford sequence and its recovery per group
+   * - RB2
+     - up to 4 pairs
+     - a random two-qubit Clifford sequence and its recovery per pair
+   * - ASSIGN1
+     - up to 8 qubits
+     - the preparation of one basis state per qubit
+   * - ASSIGN2
+     - up to 4 pairs
+     - the preparation of one basis state per pair
+
+Two-qubit RB (RB2) is refused at push in this release, because the emitter's
+expansion of two-qubit Cliffords into native ops is not built. The two-qubit
+algebra below is built and tested as a unit of its own (``jrb_cliff2``), and
+two-qubit assignment jobs run.
 
 Single-qubit Cliffords
 ----------------------
@@ -80,8 +104,8 @@ followed by ``op``. The trailing virtual Z is applied after the last op. Index
 0 is the identity, and indices 0 to 3 are the four zero-pulse Cliffords (pure
 Z rotations). The product table gives ``mul(a, b) = index of C(a) C(b)`` and
 the inverse table ``inv(a)`` with ``C(inv(a)) C(a) = I``. Both are constant
-tables generated from the definition above; the generator is committed beside
-them.
+tables generated from the definition above, and the generator is committed
+beside them.
 
 The Paulis in this order are ``I = 0``, ``Z = 2``, ``X = 4`` and ``Y = 6``.
 
@@ -140,8 +164,7 @@ Emission classes
     ``a2``, ``b2``, each single-qubit Clifford by its native decomposition.
     A CZ ends a layer. Its slots carry virtual Z 0, and the virtual Zs
     pending on a qubit are carried across it, because Z commutes with CZ.
-    The search order is lexicographic with ``n`` most significant, and
-    ``D_j`` is bit ``j-1`` of ``D``.
+    Here ``D_j`` is bit ``j-1`` of ``D``.
 
 Random numbers
 --------------
@@ -193,23 +216,18 @@ Interleaving
 Assignment jobs
     An assignment job prepares basis states. For round ``q`` from 0 to
     ``nseq-1`` it plays one block of ``shots`` shots for each prepared state
-    ``j`` in turn: ``j`` in 0..1 in single-qubit assignment, 0..3 in two-qubit
-    assignment. The block's sequence index is ``q``, its length index ``j``
-    and its length 0. A single-qubit group gets an X180 when ``j = 1``; a
-    pair gets an X180 on its first qubit when ``j[0]`` is 1 and on its second
-    when ``j[1]`` is 1. The length list and the interleaving fields are not
-    used. Counts go into the group's assignment matrix at ``[j][read]``,
-    with ``read`` the state bit (single qubit) or ``s_first + 2 s_second``
-    (pair).
-
-Two-qubit modes
-    Two-qubit RB runs pairs with the two-qubit representation above; its
-    emission, timeline and records follow the same rules as single-qubit RB.
+    ``j`` in turn, with ``j`` in 0..1 in ASSIGN1 and 0..3 in ASSIGN2. The
+    block's sequence index is ``q``, its length index ``j`` and its length 0.
+    A single-qubit group gets an X180 when ``j = 1``. A pair gets an X180 on
+    its first qubit when ``j[0]`` is 1 and on its second when ``j[1]`` is 1.
+    The length list and the interleaving fields are not used. Counts go into
+    the group's assignment matrix at ``[j][read]``, with ``read`` the state
+    bit (single qubit) or ``s_first + 2 s_second`` (pair).
 
 Timeline
 --------
 
-The emitter owns the timeline. A shot is one AWG packet: its first beat has
+The emitter owns the timeline. A shot is one AWG packet. Its first beat has
 TUSER set and its last beat, the MEAS beat, has TLAST set. Inside a shot a
 beat is presented every cycle and the beat index ``t`` (0 at the first beat)
 advances on every accepted beat, so TREADY low pauses the timeline and the
@@ -217,21 +235,20 @@ sequence of accepted beats never depends on stalls.
 
 Op expansion
     Each qubit of a group gets the op list of its group's Cliffords in play
-    order. Walking the decompositions with a pending virtual Z ``p``
-    (starting at 0): an item ``(v, op)`` becomes the op with virtual Z
-    ``(p + v) mod 4`` and sets ``p = 0``; a trailing virtual Z ``u`` sets
-    ``p = (p + u) mod 4``. The MEAS slot of the qubit carries the final
-    ``p``.
+    order. The decompositions are walked with a pending virtual Z ``p`` that
+    starts at 0. An item ``(v, op)`` becomes the op with virtual Z ``(p + v)
+    mod 4`` and sets ``p = 0``, and a trailing virtual Z ``u`` sets ``p = (p +
+    u) mod 4``. The MEAS slot of the qubit carries the final ``p``.
 
 Op timing
-    Op durations are the registers DUR_X90 (X90 and Y90), DUR_X180 and DUR_CZ,
-    from 4 to 255 cycles. A qubit's first op starts at ``t = 0`` and each
-    later op starts at the beat after its previous op ends, so an op started
-    at ``t`` with duration ``D`` frees the qubit at ``t + D``. A CZ starts
-    when both of its qubits are free. The slot of a qubit holds its op only
-    in the beat where the op starts; every other slot is NOP with virtual Z 0
-    and partner 0. A CZ is written into both slots, each naming the other
-    qubit as partner; every other op has partner 0.
+    Op durations are the registers DUR_X90 (X90 and Y90), DUR_X180 and DUR_CZ.
+    A qubit's first op starts at ``t = 0`` and each later op starts at the
+    beat after its previous op ends, so an op started at ``t`` with duration
+    ``D`` frees the qubit at ``t + D``. A CZ starts when both of its qubits
+    are free. The slot of a qubit holds its op only in the beat where the op
+    starts, and every other slot is NOP with virtual Z 0 and partner 0. A CZ
+    is written into both slots, each naming the other qubit as partner.
+    Every other op has partner 0.
 
 Measure
     A group ends when its last op frees its qubits (at 0 if it has no op).
@@ -240,57 +257,68 @@ Measure
     beats long. An assignment shot with no X180 has ``t_M = 0``, so TUSER and
     TLAST are on one beat.
 
-Late ops
-    If a qubit is free while its next op has not reached the emitter, the
-    slot stays NOP and the op starts in the beat after it arrives. The late
-    op counter and the sticky LATE error bit record it. With op durations of
-    4 cycles or more, the generation path of the design keeps the queues
-    ahead of the timeline, so a late op is not expected.
-
 Readout window
     Let ``T_M`` be the cycle of the MEAS beat's handshake. Window beat ``n``
-    (0 to ``N-1``, with ``N`` = RO_BEATS, 1 to 1,024) is the ADC beat at
-    cycle ``T_M + RO_DELAY + n``. The window closes after its last beat at
-    ``T_L = T_M + RO_DELAY + N - 1``. A cycle of the window with
-    ``adc_valid`` low is a missing beat: it is integrated as six zero
-    samples, counted in ADC_MISSING, sets the sticky ADC error bit and marks
-    the readout invalid. The window never stretches, so an ADC that stops
-    cannot hang the engine. ADC beats outside a window are dropped. Only one
-    window is open at a time.
+    (0 to ``N-1``, with ``N`` = RO_BEATS) is the ADC beat at cycle ``T_M +
+    RO_DELAY + n``. The window closes after its last beat at ``T_L = T_M +
+    RO_DELAY + N - 1``. Only one window is open at a time, and ADC beats
+    outside a window are dropped. A cycle of the window with ``adc_valid``
+    low is a missing beat. It is integrated as six zero samples, counted in
+    ADC_MISSING, sets the sticky ADC error bit and marks the readout invalid.
+    The window never stretches, so an ADC that stops cannot hang the engine.
 
 Active reset
     With active reset enabled for the job, every shot is followed by one reset
     beat, a one-beat packet with TUSER low and TLAST high. It is presented in
-    cycle ``T_L + 24`` (the feedback latency) and holds X180 (virtual Z 0,
-    partner 0) in the slot of each enabled qubit that read 1, NOP elsewhere. For an invalid readout it
+    cycle ``T_L + 24`` and holds X180 (virtual Z 0, partner 0) in the slot of
+    each enabled qubit that read 1, NOP elsewhere. For an invalid readout it
     holds NOP in every slot. A reset beat delayed by TREADY goes out when
     TREADY rises.
 
 Holdoff
     One holdoff timer gates every shot start. It counts the cycles elapsed
-    since the last end event and compares them with the delay of that event,
-    read from its register at the time of the comparison. The end events are:
+    since the last end event ``E`` and compares them with the delay of that
+    event, read from its register at the time of the comparison. A shot's
+    first beat is presented no earlier than ``E + delay``, or ``E + 4`` when
+    the delay is below 4. The timer keeps counting while the engine is idle.
+    The end events are:
 
-    - window close (no active reset): cycle ``T_L + 1``, delay REP_DELAY;
-    - reset beat handshake at cycle ``T_R`` (active reset): cycle ``T_R +
-      DUR_X180``, delay SETTLE for a valid readout and REP_DELAY for an
-      invalid one;
-    - abort: the cycle the abort takes effect, delay REP_DELAY;
-    - ``rst_n`` released: the first cycle out of reset, delay REP_DELAY.
+    - the window close without active reset, at cycle ``T_L + 1``, with
+      REP_DELAY
+    - the end of the reset X180, at cycle ``T_R + DUR_X180`` for a reset beat
+      accepted at ``T_R``, with SETTLE after a valid readout and REP_DELAY
+      after an invalid one
+    - an abort, in the cycle it takes effect, with REP_DELAY
+    - the release of ``rst_n``, at the first cycle out of reset, with
+      REP_DELAY
 
-    The timer keeps counting while the engine is idle. A shot's first beat
-    is presented no earlier than ``E + delay``.
+    When an abort closes an open window, the abort is the end event and the
+    window close adds none. An abort in the same cycle as the end of a reset
+    X180 wins, so REP_DELAY applies. In every other case the shot that an
+    abort lets finish still gives its own end event later, and that event
+    sets the delay.
 
 Shot start
     The first beat of a shot is presented in the first cycle in which the
-    holdoff has elapsed, the shot's result reservation has been granted
-    (see Results), and the op queue of every enabled qubit holds 16 ops or
-    all of its ops for the shot. With TREADY high, the result stream ready
-    and a delay of at least 128 cycles, the later conditions hold by the time
-    the holdoff elapses, so the shot starts exactly at ``E + delay``. The
-    first shot of a job started on an idle engine starts no later than 128
-    cycles after the job was pushed, or at ``E + delay``, whichever is later.
-    Between shots TVALID is low.
+    holdoff has elapsed, the op queue of every enabled qubit holds 16 ops or
+    all of its ops for the shot, and the shot's result reservation is granted
+    (see Results). The reservation is requested only once the other two
+    conditions hold, and the grant starts the shot in the same cycle, so an
+    abort never leaves a granted reservation behind. Between shots TVALID is
+    low.
+
+    With TREADY high, the result stream ready and a delay of at least 128
+    cycles, the later conditions hold by the time the holdoff elapses, so the
+    shot starts exactly at ``E + delay``. The first shot of a job started on
+    an idle engine starts no later than 128 cycles after the job was pushed,
+    or at ``E + delay``, whichever is later.
+
+Late ops
+    If a qubit is free while its next op has not reached the emitter, the
+    slot stays NOP and the op starts in the beat after it arrives. Such an op
+    is counted in LATE_OPS when it starts and sets the sticky LATE error bit.
+    With op durations of 4 cycles or more the generation path keeps the
+    queues ahead of the timeline, so a late op is not expected.
 
 Readout
 -------
@@ -322,7 +350,7 @@ Full scale and accuracy
     phasor, weights of magnitude sqrt(2)) can pass 2^39 within 1,024 beats,
     so saturation is reachable but not by a tone of full-scale amplitude. The
     share of that budget taken by phasor quantization, mix rounding, weight
-    rounding and accumulation is given under Demodulator.
+    rounding and accumulation is given under Implementation, Demodulator.
 
 Discriminator
     For tone ``q`` with coefficients ``cI_q``, ``cQ_q`` (16-bit signed) and
@@ -351,8 +379,8 @@ Reservation
     Before a shot starts it reserves room in the result FIFO for its worst
     case as if it were the last shot of its job under abort: the records of
     every enabled group plus one job-end record. The FIFO holds 64 beats,
-    twice the largest such burst (29 beats, two-qubit assignment on four
-    pairs). A beat written into the FIFO spends one reserved beat, and a
+    more than twice the largest such burst (29 beats, two-qubit assignment on
+    four pairs). A beat written into the FIFO spends one reserved beat, and a
     beat's space returns at its handshake on the result stream.
 
     A shot that ends no block writes nothing, and an RB shot that ends a
@@ -371,383 +399,428 @@ Abort and reset
 ---------------
 
 Abort
-    Writing the ABORT bit acts on shots. The shot whose first beat has been
-    presented finishes with its MEAS beat, readout and reset beat. A window
-    open when the abort takes effect is closed at once and its readout is
-    invalid. Every shot issued but not started is flushed from the
-    randomizer, the algebra and the op queues, so nothing reaches the next
-    job. A job that still had shots to start is aborted: if it started
-    shots, its partial block records (or its assignment records) go out
-    with the aborted flag, and it gets a job-end record with status aborted.
-    Every queued job is dropped and gets a job-end record with status
-    aborted and zero shots, in job order. If the shot that finishes was the
+    Writing the ABORT bit acts on shots, from the cycle the write takes
+    effect. The shot whose first beat has been presented by then finishes
+    with its MEAS beat, readout and reset beat. A window open when the abort
+    takes effect is closed at once and its readout is invalid. A window
+    still in its RO_DELAY opens and closes normally. Every shot issued but
+    not started is flushed from the randomizer, the algebra and the op
+    queues, so nothing reaches the next job.
+
+    A job that still had shots to start is aborted. If it started shots, its
+    partial block records (or its assignment records) go out with the aborted
+    flag, and it gets a job-end record with status aborted. If it started
+    none, it is dropped like a queued job. If the shot that finishes was the
     last of its block, that block's records are written normally and no
     partial records follow. A job all of whose shots had started when the
-    abort took effect completes normally with status done. A dropped job keeps its queue
-    entry until its job-end record has been written, that record waits for
-    room in the result FIFO, and no later shot starts before then. An abort
-    while idle only restarts the holdoff. An abort written while an earlier
-    one is still unwinding has no further effect.
+    abort took effect completes normally with status done. Every queued job is
+    dropped and gets a job-end record with status aborted and zero shots, in
+    job order. A dropped job keeps its queue entry until its job-end record
+    has been written, that record waits for room in the result FIFO, and no
+    later shot starts before then.
+
+    An abort while the engine is idle only restarts the holdoff. An abort
+    written while an earlier one is still unwinding (STATUS.ABORTING) has no
+    effect at all.
 
 Reset
     While ``rst_n`` is low no port accepts a transfer: AWREADY, WREADY and
-    ARREADY are low, BVALID, RVALID and both TVALIDs are low. Every register
-    returns to its default, the job queue and result FIFO empty, in-flight
-    shots and readouts are discarded, and the weight memories keep their
-    contents. The consumer of the result stream shares ``rst_n``, so a record
-    cut by reset is discarded on both sides. The first cycle after reset
-    accepts transfers normally, and the holdoff starts a full REP_DELAY then.
+    ARREADY are low, and BVALID, RVALID and both TVALIDs are low. Every
+    register returns to its default, the job queue and result FIFO empty,
+    in-flight shots and readouts are discarded, and the weight memories keep
+    their contents. The consumer of the result stream shares ``rst_n``, so a
+    record cut by reset is discarded on both sides. The first cycle after
+    reset accepts transfers normally, and the holdoff starts a full REP_DELAY
+    then.
 
-Unit notes
-----------
+Implementation
+--------------
 
-The sections below record the microarchitecture choices that set figures
-visible at the ports.
+This section records the microarchitecture choices that set figures visible
+at the ports. Cycle numbers use ``T_M`` and ``T_L`` as defined under Readout
+window.
+
+.. list-table:: Internal event timing
+   :header-rows: 1
+
+   * - event
+     - cycle
+   * - MEAS pulse to the demodulator (``meas.meas``)
+     - ``T_M``
+   * - window end to the emitter (``meas.win_end``)
+     - ``T_L + 1``, or ``A + 1`` after an abort in cycle ``A`` that closes the
+       window
+   * - I/Q to the discriminator (``iq.valid``)
+     - ``T_L + 10``, or ``A + 10``
+   * - states to the emitter and statistics (``state.valid``)
+     - ``T_L + 14``, or ``A + 14``
+   * - shot start report (``shot.started``)
+     - the cycle the shot's first beat is first presented
+
+.. list-table:: Buffer depths
+   :header-rows: 1
+
+   * - buffer
+     - depth
+   * - shot descriptors held by the emitter
+     - 2, the running shot and the next
+   * - Clifford buffer of each emitter lane
+     - 8 entries, one credit each (EMIT_IN_DEPTH)
+   * - op queue of each emitter lane
+     - 32 ops, four writes a cycle
+   * - accepted-index FIFO of each PRNG lane
+     - 20 indices
+   * - combined-weight prefetch of each tone
+     - 8 beats
+   * - record queue in statistics
+     - 40 entries
+   * - job-end token queue in statistics
+     - 4 tokens
 
 Sequencer
-    The sequencer keeps one shot in an issue register. The randomizer takes
-    it for RB shots and the emitter for every shot, each on its own
-    handshake, and the register reloads once both have taken it, so a shot
-    can be issued every second cycle. Because the emitter holds at most one
-    descriptor beyond its running shot, at most two shots are issued and not
-    yet started. The next job is fetched in the cycle its predecessor's last
-    shot enters the issue register, so shots run on across a job boundary
-    without a gap. Shot ids count issued shots, assignment shots included,
-    and the ids of flushed shots are not reused.
+~~~~~~~~~
 
-    An abort reaches the other units in the cycle it is written, and in that
-    cycle no job is fetched and no shot is issued. Every start reported up to
-    and including that cycle is counted. In the next cycle the sequencer
-    flushes every shot except the started one that is still running,
-    decides the end of every job it holds, and raises ABORTING. The jobs
-    queued when the abort was written are then fetched, one a cycle, and
-    dropped. ABORTING falls in the second cycle after the last queue entry
-    held at the abort is retired, and the next job can be fetched in that
-    cycle. An abort written while ABORTING is high is ignored. An abort on
-    an idle engine sends no flush, and the emitter resumes two cycles after
-    it.
+The sequencer keeps one shot in an issue register. The randomizer takes it
+for RB shots and the emitter for every shot, each on its own handshake, and
+the register reloads once both have taken it, so a shot can be issued every
+second cycle. Because the emitter holds at most one descriptor beyond its
+running shot, at most two shots are issued and not yet started. The next job
+is fetched in the cycle its predecessor's last shot enters the issue
+register, so shots run on across a job boundary without a gap. Shot ids
+count issued shots, assignment shots included, and the ids of flushed shots
+are not reused.
+
+An abort reaches the other units in the cycle it takes effect, and in that
+cycle no job is fetched and no shot is issued. Every start reported up to
+and including that cycle is counted. In the next cycle the sequencer flushes
+every shot except the started one that is still running, decides the end of
+every job it holds, and raises ABORTING. The jobs queued when the abort took
+effect are then fetched, one a cycle, and dropped. ABORTING falls in the
+second cycle after the last queue entry held at the abort is retired, and
+the next job can be fetched in that cycle. An abort on an idle engine sends
+no flush and raises no ABORTING, and the emitter takes shots again two
+cycles after it.
 
 Gate emitter
-    Each lane (a group, or one qubit of a pair) has an eight-entry Clifford
-    buffer, a decode stage, a write stage and a 32-entry op queue that
-    accepts four ops a cycle. The running shot's qubit map assigns lanes to
-    physical slots. The reservation is requested once the holdoff has
-    elapsed and every enabled lane holds 16 ops or its whole shot, and the
-    grant starts the shot in the same cycle, so a granted reservation is
-    never left behind by an abort. The MEAS pulse to the demodulator is in
-    the cycle of the MEAS handshake, and the reset beat is presented 23
-    cycles after ``win_end``. A holdoff delay below 4 cycles acts as 4. A
-    late op is counted when a lane that waited with an empty queue receives
-    its next entry. When an abort closes an open window, the abort is the
-    end event and the window close adds none. The emitter is idle when it
-    holds no descriptor and its timeline has no shot, readout or reset beat
-    pending.
+~~~~~~~~~~~~
+
+Each lane (a group, or one qubit of a pair) has a Clifford buffer, a decode
+stage, a write stage and an op queue. The running shot's qubit map assigns
+lanes to physical slots. The emitter is idle when it
+holds no descriptor and its timeline has no shot, readout or reset beat
+pending.
 
 Randomizer
-    Each lane derives a block's start state in 33 cycles: one cycle to
-    pick up the command and 32 cycles for the eight quarter rounds, which
-    share one 32-bit adder. A lane seeds the next block as soon as its
-    first command is queued, while the lane is still generating the
-    current shot. A lane therefore starts at most one new block every 34
-    cycles. Blocks of one shot whose shots are shorter than that (length 1
-    with a holdoff delay of a few cycles) start 34 cycles apart instead of
-    at the holdoff; with a delay of 128 cycles or more no shot waits on
-    seeding. On idle lanes we measured the
-    first index of a new block at the algebra 42 cycles after its command
-    in single-qubit RB and 48 cycles in two-qubit RB.
+~~~~~~~~~~
 
-    A lane steps at most once a cycle. The output scrambler takes two
-    stages (``s1 * 5``, then the rotation and ``* 9``, one add each), and
-    the candidate check writes the accepted indices into the lane's FIFO
-    in the third cycle. The algebra adds three more stages: the
-    interleave fold ``F = G C``, the running product, and the output
-    register. The recovery leaves in the cycle after the last random
-    Clifford of its sequence.
+Each lane derives a block's start state in 33 cycles: one cycle to pick up
+the command and 32 cycles for the eight quarter rounds, which share one
+32-bit adder. A lane seeds the next block as soon as its first command is
+queued, while the lane is still generating the current shot. A lane
+therefore starts at most one new block every 34 cycles. Blocks of one shot
+whose shots are shorter than that (length 1 with a holdoff delay of a few
+cycles) start 34 cycles apart instead of at the holdoff. With a delay of 128
+cycles or more no shot waits on seeding. On idle lanes we measured the first
+index of a new block at the algebra 42 cycles after its command in
+single-qubit RB and 48 cycles in two-qubit RB.
 
-    Each group holds eight credits (EMIT_IN_DEPTH). That covers the
-    five-cycle round trip through these stages and the emitter's two-cycle
-    credit return, so the algebra sustains one Clifford a cycle against the
-    emitter as well as against a faster sink. ``make run-gen_rate`` measures
-    1.0000 Cliffords a cycle on every group over 40 sequences of 4,096, with
-    the sink returning credits on the emitter's timing.
+A lane steps at most once a cycle. The output scrambler takes two stages
+(``s1 * 5``, then the rotation and ``* 9``, one add each), and the candidate
+check writes the accepted indices into the lane's FIFO in the third cycle.
 
-    Every lane has an accepted-index FIFO of 20 entries. A lane steps only
-    when the FIFO count, plus ``K`` entries for each word in the
-    scrambler and ``K`` for the new word, fits in 20 (``K`` = 4 in
-    single-qubit RB and 2 in two-qubit RB). We sized it with a Markov
-    chain over the FIFO count and the two scrambler stages, with a word
-    bringing a binomial number of accepted candidates and the algebra
-    taking one index in every cycle with a nonzero count. The stationary
-    probability of an empty FIFO is the chance that the algebra starves
-    in a given cycle:
+A lane steps only when the FIFO count, plus ``K`` entries for each word in
+the scrambler and ``K`` for the new word, fits in the FIFO (``K`` = 4 in
+single-qubit RB and 2 in two-qubit RB). We sized the FIFO with a Markov
+chain over the FIFO count and the two scrambler stages, with a word bringing
+a binomial number of accepted candidates and the algebra taking one index in
+every cycle with a nonzero count. The stationary probability of an empty
+FIFO is the chance that the algebra starves in a given cycle:
 
-    .. list-table::
-       :header-rows: 1
+.. list-table::
+   :header-rows: 1
 
-       * - FIFO depth
-         - two-qubit (2 candidates, p = 0.703)
-         - single-qubit (4 candidates, p = 0.75)
-       * - 12
-         - 6.8e-6
-         - 3.9e-7
-       * - 16
-         - 6.9e-9
-         - 2.3e-15
-       * - 20
-         - 6.9e-12
-         - below 1e-15
+   * - FIFO depth
+     - two-qubit (2 candidates, p = 0.703)
+     - single-qubit (4 candidates, p = 0.75)
+   * - 12
+     - 6.8e-6
+     - 3.9e-7
+   * - 16
+     - 6.9e-9
+     - 2.3e-15
+   * - 20
+     - 6.9e-12
+     - below 1e-15
 
-    Two-qubit RB, with a mean of 1.406 accepted indices a cycle, sets the
-    depth. At 20 entries the algebra starves with probability 6.9e-12 per
-    Clifford, more than two orders of magnitude below the 1e-9 target.
+Two-qubit RB, with a mean of 1.406 accepted indices a cycle, sets the depth.
+At 20 entries the algebra starves with probability 6.9e-12 per Clifford,
+more than two orders of magnitude below our target of 1e-9.
 
-    A shot that starts on an empty FIFO would be consumed as fast as it is
-    drawn. Its indices are therefore held until the lane first stalls on
-    room or has drawn the whole sequence, so a sequence starts from a full
-    FIFO. Between shots of a block the FIFO still holds the tail of the
-    previous shot, which covers the four cycles in which the lane reloads
-    the start state and refills the scrambler.
+A shot that starts on an empty FIFO would be consumed as fast as it is
+drawn. Its indices are therefore held until the lane first stalls on room or
+has drawn the whole sequence, so a sequence starts from a full FIFO. Between
+shots of a block the FIFO still holds the tail of the previous shot, which
+covers the four cycles in which the lane reloads the start state and refills
+the scrambler.
 
-    On a flush the entries of the kept shot are the oldest in each FIFO.
-    They stay, and every other entry is dropped in the same cycle.
+On a flush the entries of the kept shot are the oldest in each FIFO. They
+stay, and every other entry is dropped in the same cycle.
+
+Single-qubit algebra
+~~~~~~~~~~~~~~~~~~~~
+
+The algebra adds three stages after the FIFO: the interleave fold ``F = G
+C``, the running product, and the output register. The recovery leaves in
+the cycle after the last random Clifford of its sequence.
+
+Each group holds one credit per entry of the emitter's Clifford buffer. That
+covers the five-cycle round trip through these stages and the emitter's
+two-cycle credit return, so the algebra sustains one Clifford a cycle against
+the emitter as well as against a faster sink. ``make run-gen_rate`` measures
+1.0000 Cliffords a cycle on every group over 40 sequences of 4,096, with the
+sink returning credits on the emitter's timing.
 
 Two-qubit algebra
-    Each pair lane keeps its running product as a tableau and never turns it
-    into an index inside the loop. The lane converts the index and the
-    interleaved gate to tableaux, folds them into ``F = G C`` (``F = C``
-    without interleaving) and tabulates the image ``F P(v) F^dagger`` of all
-    16 Paulis. The loop then composes one step a cycle: each column of the
-    product picks its new column and sign from that table. The random
-    Clifford ``C``, not ``F``, is presented to the emitter with its interleave
-    flag.
+~~~~~~~~~~~~~~~~~
 
-    .. list-table::
-       :header-rows: 1
+Each pair lane keeps its running product as a tableau and never turns it
+into an index inside the loop. The lane converts the index and the
+interleaved gate to tableaux, folds them into ``F = G C`` (``F = C``
+without interleaving) and tabulates the image ``F P(v) F^dagger`` of all
+16 Paulis. The loop then composes one step a cycle: each column of the
+product picks its new column and sign from that table. The random
+Clifford ``C``, not ``F``, is presented to the emitter with its interleave
+flag.
 
-       * - stage
-         - cycles
-       * - index to tableau (rank digits, then columns 2, 3 and 4)
-         - 4
-       * - fold ``F = G C``
-         - 1
-       * - image table of ``F``
-         - 1
-       * - loop, one composition
-         - 1
-       * - inverse of the product (recovery only)
-         - 1
-       * - tableau to index, candidate counts then rank sum (recovery only)
-         - 2
+.. list-table::
+   :header-rows: 1
 
-    A Clifford is presented on the Clifford channel 7 cycles after its index
-    handshake. The recovery token follows the last Clifford of the sequence
-    through the same stages and is presented 3 cycles after it enters the
-    loop, 2 cycles later than a Clifford would be. A Clifford of the next
-    sequence waits while a recovery is in the inverse and index stages, so
-    the outputs of a lane stay in order. With indices and credits on time, a
-    sequence of length ``m`` has its recovery presented ``m + 2`` cycles
-    after its first Clifford.
+   * - stage
+     - cycles
+   * - index to tableau (rank digits, then columns 2, 3 and 4)
+     - 4
+   * - fold ``F = G C``
+     - 1
+   * - image table of ``F``
+     - 1
+   * - loop, one composition
+     - 1
+   * - inverse of the product (recovery only)
+     - 1
+   * - tableau to index, candidate counts then rank sum (recovery only)
+     - 2
 
-    A lane holds EMIT_IN_DEPTH credits and spends one when an item enters the
-    loop. The loop and the stages after it never stall. The six stages ahead
-    of the loop stall together while the item at their head has no credit,
-    or is a Clifford waiting for a recovery, so only feed-forward values ever
-    wait. A lane sustains one Clifford a cycle as long as each credit comes
-    back at most 3 cycles after its Clifford is presented.
+A Clifford is presented on the Clifford channel 7 cycles after its index
+handshake. The recovery token follows the last Clifford of the sequence
+through the same stages and is presented 3 cycles after it enters the
+loop, 2 cycles later than a Clifford would be. A Clifford of the next
+sequence waits while a recovery is in the inverse and index stages, so
+the outputs of a lane stay in order. With indices and credits on time, a
+sequence of length ``m`` has its recovery presented ``m + 2`` cycles
+after its first Clifford.
 
-    In the flush cycle the lane takes no index. It drops every item of a
-    shot other than the kept one from the front and from the recovery
-    stages, returns the credits of the dropped recoveries, and resets the
-    product to the identity unless it belongs to the kept shot. An index
-    whose mode is not MODE_RB2 is never taken, and lanes 4 to 7 of the index
-    and Clifford channels stay idle.
+A lane holds EMIT_IN_DEPTH credits and spends one when an item enters the
+loop. The loop and the stages after it never stall. The six stages ahead
+of the loop stall together while the item at their head has no credit,
+or is a Clifford waiting for a recovery, so only feed-forward values ever
+wait. A lane sustains one Clifford a cycle as long as each credit comes
+back at most 3 cycles after its Clifford is presented.
+
+In the flush cycle the lane takes no index. It drops every item of a
+shot other than the kept one from the front and from the recovery
+stages, returns the credits of the dropped recoveries, and resets the
+product to the identity unless it belongs to the kept shot. An index
+whose mode is not MODE_RB2 is never taken, and lanes 4 to 7 of the index
+and Clifford channels stay idle.
 
 Demodulator
-    We mix every beat with five lane rotations and one table phasor per tone.
-    Lane ``k`` of beat ``n`` has phase ``phi_n + k FTW`` with ``phi_n = PH +
-    6 n FTW``, so the readout is ``sum_n (W_n p_n) s_n`` where ``s_n = sum_k
-    x_(n,k) r_k`` is the lane sum, ``r_k = exp(-j 2 pi k FTW / 2^32)`` the
-    rotation of lane ``k`` (``r_0 = 1``) and ``p_n = exp(-j phi_n)`` the beat
-    phasor. Each tone's phasor unit computes ``r_1`` to ``r_5`` whenever the
-    tone settings change (they change only while idle) and then produces the
-    combined weight ``V_n = W_n p_n`` ahead of the samples. The path from the
-    last sample to the result therefore holds only the input register, the
-    mix, the lane sum, the weight multiply and the accumulation.
+~~~~~~~~~~~
 
-    The phasor unit takes the top 11 bits of the phase to a sine and a cosine
-    table over one octant. Each table has 256 entries of 21 bits, sampled at
-    the middle of each 2^-11 turn step, so the second octant reads the same
-    tables with the index inverted. The quadrant then swaps and negates the
-    pair. A first-order correction with the residual phase (15 bits,
-    converted to radians by a constant multiply) is added, and the sum is
-    rounded once to 19 bits (scale 2^18) and saturated at ``±(2^18 - 1)``.
-    The largest phasor error is 4.3e-6 of unit magnitude, mostly the
-    saturation near ±1 (rounding alone is 2^-19 per component and the
-    second-order residual 1.2e-6).
+We mix every beat with five lane rotations and one table phasor per tone.
+Lane ``k`` of beat ``n`` has phase ``phi_n + k FTW`` with ``phi_n = PH +
+6 n FTW``, so the readout is ``sum_n (W_n p_n) s_n`` where ``s_n = sum_k
+x_(n,k) r_k`` is the lane sum, ``r_k = exp(-j 2 pi k FTW / 2^32)`` the
+rotation of lane ``k`` (``r_0 = 1``) and ``p_n = exp(-j phi_n)`` the beat
+phasor. Each tone's phasor unit computes ``r_1`` to ``r_5`` whenever the
+tone settings change (they change only while idle) and then produces the
+combined weight ``V_n = W_n p_n`` ahead of the samples. The path from the
+last sample to the result therefore holds only the input register, the
+mix, the lane sum, the weight multiply and the accumulation.
 
-    .. list-table:: Multipliers and tables
-       :header-rows: 1
+The phasor unit takes the top 11 bits of the phase to a sine and a cosine
+table over one octant. Each table has 256 entries of 21 bits, sampled at
+the middle of each 2^-11 turn step, so the second octant reads the same
+tables with the index inverted. The quadrant then swaps and negates the
+pair. A first-order correction with the residual phase (15 bits,
+converted to radians by a constant multiply) is added, and the sum is
+rounded once to 19 bits (scale 2^18) and saturated at ``±(2^18 - 1)``.
+The largest phasor error is 4.3e-6 of unit magnitude, mostly the
+saturation near ±1 (rounding alone is 2^-19 per component and the
+second-order residual 1.2e-6).
 
-       * - use
-         - per tone
-         - total
-         - operands
-         - built as
-       * - lane mix ``x r_k``
-         - 10
-         - 80
-         - 12 x 19
-         - two 12 x 10
-       * - weight multiply ``s_n V_n``
-         - 4
-         - 32
-         - 22 x 20
-         - four 11 x 10
-       * - combined weight ``W_n p_n``
-         - 4
-         - 32
-         - 16 x 19
-         - two 16 x 10
-       * - first-order correction
-         - 2
-         - 16
-         - 16 x 22
-         - two 16 x 11
-       * - residual phase to radians
-         - 1
-         - 8
-         - 15 bits by a constant
-         - one
-       * - octant tables (one read a cycle each)
-         - 2
-         - 16
-         - 256 x 21 bits
-         - one
+.. list-table:: Multipliers and tables
+   :header-rows: 1
 
-    Each multiply is split on operand halves, the low half unsigned, into
-    partial products that the following adder stage sums exactly, because a
-    whole product with its final carry chain does not fit one 3.0 ns stage.
-    This is 160 multipliers (384 partial products) plus eight constant ones,
-    where phasors computed lane by lane need about 240 multipliers and 96
-    table reads a cycle.
+   * - use
+     - per tone
+     - total
+     - operands
+     - built as
+   * - lane mix ``x r_k``
+     - 10
+     - 80
+     - 12 x 19
+     - two 12 x 10
+   * - weight multiply ``s_n V_n``
+     - 4
+     - 32
+     - 22 x 20
+     - four 11 x 10
+   * - combined weight ``W_n p_n``
+     - 4
+     - 32
+     - 16 x 19
+     - two 16 x 10
+   * - first-order correction
+     - 2
+     - 16
+     - 16 x 22
+     - two 16 x 11
+   * - residual phase to radians
+     - 1
+     - 8
+     - 15 bits by a constant
+     - one
+   * - octant tables (one read a cycle each)
+     - 2
+     - 16
+     - 256 x 21 bits
+     - one
 
-    .. list-table:: Word widths and rounding points
-       :header-rows: 1
+Each multiply is split on operand halves, the low half unsigned, into
+partial products that the following adder stage sums exactly, because a
+whole product with its final carry chain does not fit one 3.0 ns stage.
+This is 160 multipliers (384 partial products) plus eight constant ones,
+where phasors computed lane by lane need about 240 multipliers and 96
+table reads a cycle.
 
-       * - value
-         - bits
-         - LSB
-         - rounding
-       * - ``r_k``, ``p_n``
-         - 19
-         - 2^-18
-         - nearest, once, then saturated
-       * - ``V_n``
-         - 20
-         - 2^-18
-         - nearest, once
-       * - lane products and pair sums
-         - 31, 32
-         - 2^-18 sample LSB
-         - exact
-       * - lane sum ``s_n``
-         - 22
-         - 2^-7 sample LSB
-         - nearest, once per beat
-       * - ``s_n V_n`` (I and Q)
-         - 43
-         - 2^-25 sample LSB
-         - exact
-       * - accumulator step
-         - 33
-         - 2^-15 sample LSB
-         - nearest
-       * - I and Q accumulators
-         - 40
-         - 2^-15 sample LSB
-         - saturated at every beat
+.. list-table:: Word widths and rounding points
+   :header-rows: 1
 
-    The error bound below holds for any input over 1,024 beats, for each of
-    I and Q, with samples of magnitude up to 2,048 and ``|W| <= sqrt(2)``.
-    The budget ``2^-14 FS`` is 374.8 sample LSB (12,281,626 accumulator LSB).
+   * - value
+     - bits
+     - LSB
+     - rounding
+   * - ``r_k``, ``p_n``
+     - 19
+     - 2^-18
+     - nearest, once, then saturated
+   * - ``V_n``
+     - 20
+     - 2^-18
+     - nearest, once
+   * - lane products and pair sums
+     - 31, 32
+     - 2^-18 sample LSB
+     - exact
+   * - lane sum ``s_n``
+     - 22
+     - 2^-7 sample LSB
+     - nearest, once per beat
+   * - ``s_n V_n`` (I and Q)
+     - 43
+     - 2^-25 sample LSB
+     - exact
+   * - accumulator step
+     - 33
+     - 2^-15 sample LSB
+     - nearest
+   * - I and Q accumulators
+     - 40
+     - 2^-15 sample LSB
+     - saturated at every beat
 
-    .. list-table:: Error split against 2^-14 FS
-       :header-rows: 1
+The error bound below holds for any input over 1,024 beats, for each of
+I and Q, with samples of magnitude up to 2,048 and ``|W| <= sqrt(2)``.
+The budget ``2^-14 FS`` is 374.8 sample LSB (12,281,626 accumulator LSB).
 
-       * - source
-         - bound per beat
-         - 1,024 beats (sample LSB)
-         - share
-       * - lane rotations
-         - ``5 x 2048 x sqrt(2) x 4.33e-6``
-         - 64.2
-         - 17.1%
-       * - beat phasor
-         - ``12288 x sqrt(2) x 4.33e-6``
-         - 77.0
-         - 20.6%
-       * - mix rounding (lane sum)
-         - ``2^-7``
-         - 8.0
-         - 2.1%
-       * - weight rounding (``V_n``)
-         - ``12288 x sqrt(2) x 2^-19``
-         - 33.9
-         - 9.1%
-       * - accumulation
-         - ``2^-16``
-         - 0.02
-         - 0.0%
-       * - total
-         -
-         - 183.2
-         - 48.9% (2^-15.0 FS)
+.. list-table:: Error split against 2^-14 FS
+   :header-rows: 1
 
-    The unit test ``demod_accuracy`` measures a worst error of 1.4e-5 FS
-    (2^-16.1) over 55 readouts at seed 1, which is also the worst over seeds
-    1 to 8. It fails above ``2^-14 FS`` and also above the design bound of
-    ``2^-15 FS``.
+   * - source
+     - bound per beat
+     - 1,024 beats (sample LSB)
+     - share
+   * - lane rotations
+     - ``5 x 2048 x sqrt(2) x 4.33e-6``
+     - 64.2
+     - 17.1%
+   * - beat phasor
+     - ``12288 x sqrt(2) x 4.33e-6``
+     - 77.0
+     - 20.6%
+   * - mix rounding (lane sum)
+     - ``2^-7``
+     - 8.0
+     - 2.1%
+   * - weight rounding (``V_n``)
+     - ``12288 x sqrt(2) x 2^-19``
+     - 33.9
+     - 9.1%
+   * - accumulation
+     - ``2^-16``
+     - 0.02
+     - 0.0%
+   * - total
+     -
+     - 183.2
+     - 48.9% (2^-15.0 FS)
 
-    ``iq.valid`` is asserted in cycle ``T_L + 10`` (input register, lane
-    partial products, pair sums, lane sum, weight partial products, product
-    sums, rounding, low accumulator half, high accumulator half, output
-    register), and ``meas.win_end`` in cycle ``T_L + 1``. An abort in a
-    cycle ``A`` that holds a window beat makes ``A`` the last beat, with its
-    samples not integrated, so ``win_end`` follows at ``A + 1`` and
-    ``iq.valid`` at ``A + 10``. An abort during RO_DELAY has no effect.
+The unit test ``demod_accuracy`` (``make run-demod_accuracy``) measures a worst error of 1.4e-5 FS
+(2^-16.1) over 55 readouts at seed 1, which is also the worst over seeds
+1 to 8. It fails above ``2^-14 FS`` and also above the design bound of
+``2^-15 FS``.
 
-    The accumulator is added in two 20-bit halves, the high half one cycle
-    after the low half with the low carry registered, and the high half
-    decides saturation. When it clamps, the low half is already taking the
-    next beat and selects a sum with the clamped low bits instead. The
-    result equals a 40-bit add saturated at every beat.
+The ten cycles from the last window beat to ``iq.valid`` are the input
+register, lane partial products, pair sums, lane sum, weight partial
+products, product sums, rounding, low accumulator half, high accumulator
+half and the output register. An abort in a cycle ``A`` that holds a window
+beat makes ``A`` the last beat, with its samples not integrated.
 
-    RO_DELAY may be 0. The combined weights of a window are computed in a
-    loop from beat 0 to RO_BEATS - 1, eight beats ahead of the samples, and
-    each weight memory row is read once for four beats. The loop restarts at
-    reset, after a weight row write, after a change of NCO_FTW, NCO_PHASE or
-    RO_BEATS, and three cycles after an abort that closed a window. A window
-    is integrated only if its first beat comes at least 10 cycles after the
-    restart (11 cycles after the weight write request). An earlier window is
-    integrated as zero and marked invalid, which the readout rules then count
-    as a missed readout. A host weight read during the refill can add up to
-    five cycles.
+The accumulator is added in two 20-bit halves, the high half one cycle
+after the low half with the low carry registered, and the high half
+decides saturation. When it clamps, the low half is already taking the
+next beat and selects a sum with the clamped low bits instead. The
+result equals a 40-bit add saturated at every beat.
 
-    A weight memory row ``r`` of tone ``q`` holds entries ``4r`` to ``4r +
-    3``, entry ``4r + j`` in bits ``32j + 31 : 32j`` as ``{wq, wi}``. A read
-    request returns its row three cycles later, and a write takes effect in
-    the cycle after the request.
+The combined weights of a window are computed in a loop from beat 0 to RO_BEATS - 1, eight beats ahead of the samples, and
+each weight memory row is read once for four beats. The loop restarts at
+reset, after a weight row write, after a change of NCO_FTW, NCO_PHASE or
+RO_BEATS, and three cycles after an abort that closed a window. A window
+is integrated only if its first beat comes at least 10 cycles after the
+restart (11 cycles after the weight write request). An earlier window is
+integrated as zero and marked invalid, which the readout rules then count
+as a missed readout. A host weight read during the refill can add up to
+five cycles. The resulting rule at the ports is given in the Jewelry-RB
+interface, Meeting requests.
+
+A weight memory row ``r`` of tone ``q`` holds entries ``4r`` to ``4r +
+3``, entry ``4r + j`` in bits ``32j + 31 : 32j`` as ``{wq, wi}``. A read
+request returns its row three cycles later, and a write takes effect in
+the cycle after the request.
 
 Discriminator
-    The discriminator is a four-stage pipeline, and a state leaves it
-    exactly 4 cycles after its I/Q. Each 16 x 24 product is formed as two
-    products split at bit 12, the four partial products of a tone are added
-    into a 41-bit projection, and the projection is compared with ``T 2^9``
-    without rounding.
+~~~~~~~~~~~~~
+
+The discriminator is a four-stage pipeline. Each 16 x 24 product is formed
+as two products split at bit 12, the four partial products of a tone are
+added into a 41-bit projection, and the projection is compared with ``T
+2^9`` without rounding.
 
 Statistics
-    Assignment counts are kept in one matrix bank per job queue entry, so a
-    job never counts into a bank whose records are still queued. The job-end
-    token of a job reaches statistics before the first readout of the next
-    job, because the sequencer decides a job's end when its last shot
-    starts.
+~~~~~~~~~~
+
+Assignment counts are kept in one matrix bank per job queue entry, so a job
+never counts into a bank whose records are still queued. The job-end token
+of a job reaches statistics before the first readout of the next job,
+because the sequencer decides a job's end when its last shot starts.
