@@ -587,13 +587,11 @@ Timeline.
    * - reset during a record on the result stream
      - the record is cut, and TVALID is low during and after reset until a
        new record is ready
-   * - a readout window after a write to NCO_FTW, NCO_PHASE, RO_BEATS or the
+   * - the first shot after a write to NCO_FTW, NCO_PHASE, RO_BEATS or the
        weight window
-     - integrated normally when its first beat comes 16 cycles or more after
-       the B response of the write. An earlier window can be integrated as
-       zero, marked invalid and counted as missed, while the demodulator
-       refills its combined weights.
-   * - a readout window after an abort that closed a window
-     - integrated normally when its first beat comes 13 cycles or more after
-       the abort took effect, and otherwise integrated as zero, marked
-       invalid and counted as missed
+     - the shot waits while the demodulator refills its combined weights, up
+       to 12 cycles after the B response of the write (17 cycles with a host
+       weight read during the refill), and its readout is integrated normally
+   * - the first shot after an abort that closed a window
+     - the shot waits for the refill, up to 15 cycles after the abort took
+       effect, and its readout is integrated normally

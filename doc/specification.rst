@@ -301,11 +301,12 @@ Holdoff
 Shot start
     The first beat of a shot is presented in the first cycle in which the
     holdoff has elapsed, the op queue of every enabled qubit holds 16 ops or
-    all of its ops for the shot, and the shot's result reservation is granted
-    (see Results). The reservation is requested only once the other two
-    conditions hold, and the grant starts the shot in the same cycle, so an
-    abort never leaves a granted reservation behind. Between shots TVALID is
-    low.
+    all of its ops for the shot, the demodulator's combined weights are
+    ready (see Implementation, Demodulator), and the shot's result
+    reservation is granted (see Results). The reservation is requested only
+    once the other three conditions hold, and the grant starts the shot in
+    the same cycle, so an abort never leaves a granted reservation behind.
+    Between shots TVALID is low.
 
     With TREADY high, the result stream ready and a delay of at least 128
     cycles, the later conditions hold by the time the holdoff elapses, so the
@@ -456,6 +457,15 @@ window.
      - ``T_L + 14``, or ``A + 14``
    * - shot start report (``shot.started``)
      - the cycle the shot's first beat is first presented
+   * - combined weights ready (``meas.ready``)
+     - low from a restart in cycle ``R`` through ``R + 9`` and high from
+       ``R + 10``, and low in any cycle with a host weight access. ``R`` is
+       the cycle a write to NCO_FTW, NCO_PHASE or RO_BEATS takes effect,
+       the cycle after a weight row write request, or ``A + 3`` for an abort
+       in cycle ``A`` that closes a window, with ``meas.ready`` low from
+       ``A + 1``
+   * - shot start after ``meas.ready`` rises in cycle ``Y``
+     - first beat presented no earlier than ``Y + 2``
 
 .. list-table:: Buffer depths
    :header-rows: 1
@@ -793,16 +803,24 @@ decides saturation. When it clamps, the low half is already taking the
 next beat and selects a sum with the clamped low bits instead. The
 result equals a 40-bit add saturated at every beat.
 
-The combined weights of a window are computed in a loop from beat 0 to RO_BEATS - 1, eight beats ahead of the samples, and
-each weight memory row is read once for four beats. The loop restarts at
-reset, after a weight row write, after a change of NCO_FTW, NCO_PHASE or
-RO_BEATS, and three cycles after an abort that closed a window. A window
-is integrated only if its first beat comes at least 10 cycles after the
-restart (11 cycles after the weight write request). An earlier window is
-integrated as zero and marked invalid, which the readout rules then count
-as a missed readout. A host weight read during the refill can add up to
-five cycles. The resulting rule at the ports is given in the Jewelry-RB
-interface, Meeting requests.
+The combined weights of a window are computed in a loop from beat 0 to
+RO_BEATS - 1, eight beats ahead of the samples, and each weight memory row
+is read once for four beats. The loop restarts at reset, after a weight row
+write, after a change of NCO_FTW, NCO_PHASE or RO_BEATS, and three cycles
+after an abort that closed a window. The demodulator holds ``meas.ready``
+low from the cycle of the restart until the refill is ready 10 cycles
+later, and in any cycle with a host weight access. A host weight read
+during the refill can add up to five cycles.
+
+Ready weights are a start condition of every shot, so a window always opens
+on them. Nothing can restart the loop between a shot start and its window,
+because calibration and weight writes are refused while a shot is held, and
+an abort restarts the loop only by closing a window, which ends before the
+next shot can start. The demodulator still integrates a window whose first
+beat finds the refill not ready as zero and marks it invalid. Only a MEAS
+without a shot start, as in the unit testbench, can reach that case, and
+the demodulator's checker asserts that a window opened while ready never
+does.
 
 A weight memory row ``r`` of tone ``q`` holds entries ``4r`` to ``4r +
 3``, entry ``4r + j`` in bits ``32j + 31 : 32j`` as ``{wq, wi}``. A read

@@ -95,14 +95,20 @@ module jrb_demod
 
   // PREFETCH
   logic                    primed;
-  logic signed [ROT_W-1:0] rot_re [NQ] [1:NLANE-1];
-  logic signed [ROT_W-1:0] rot_im [NQ] [1:NLANE-1];
-  logic signed [VEC_W-1:0] vec_re [NQ];
-  logic signed [VEC_W-1:0] vec_im [NQ];
+  logic                    restarting;
+  logic signed [ROT_W-1:0] rot_re     [NQ] [1:NLANE-1];
+  logic signed [ROT_W-1:0] rot_im     [NQ] [1:NLANE-1];
+  logic signed [VEC_W-1:0] vec_re     [NQ];
+  logic signed [VEC_W-1:0] vec_im     [NQ];
 
   // A window may not count on the buffer while an early close is still waiting
   // to realign it.
   assign ready = primed && forced_s == '0;
+
+  // The emitter starts a shot only on this, so that a window always finds its weights. It
+  // also drops for a restart or host access in this cycle, which the prefetch only shows a
+  // cycle later.
+  assign meas.ready = ready && !restarting && !wt.req;
 
   jrb_demod_prefetch #(
       .ROT_W(ROT_W),
@@ -116,6 +122,7 @@ module jrb_demod
       .realign    (forced_s[3]),
       .pop        (use_vec_s[3]),
       .primed     (primed),
+      .restarting (restarting),
       .rot_re     (rot_re),
       .rot_im     (rot_im),
       .vec_re     (vec_re),

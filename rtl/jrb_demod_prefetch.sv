@@ -14,6 +14,7 @@ module jrb_demod_prefetch
     input logic realign,  // a window closed early
     input logic pop,
     output logic primed,
+    output logic restarting,  // everything fetched is dropped in this cycle
     output logic signed [ROT_W-1:0] rot_re[NQ][1:NLANE-1],
     output logic signed [ROT_W-1:0] rot_im[NQ][1:NLANE-1],
     output logic signed [VEC_W-1:0] vec_re[NQ],
@@ -80,6 +81,7 @@ module jrb_demod_prefetch
 
   assign restart = booting || realign || (host_req_1 && host_we_1) || ftw != ftw_seen
       || phase != phase_seen || beats != beats_seen;
+  assign restarting = restart;
 
   always_ff @(posedge clk) begin
     if (!rst_n) booting <= 1'b1;

@@ -53,6 +53,8 @@ module jrb_demod_window
   assign index = first ? '0 : beat_idx;
   assign forced = beat && abort;
   assign last = beat && (abort || index == ro_beats - 1'b1);
+  // The emitter starts a shot only while ready, so this is a fallback for a MEAS that
+  // came without one.
   assign unprimed = first ? !ready : unprimed_q;
   assign missing = beat && !adc_valid && !abort;
   assign zero = beat && (!adc_valid || abort || unprimed);

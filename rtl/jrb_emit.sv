@@ -155,9 +155,16 @@ module jrb_emit
   // The reservation is requested only once every other start condition holds, and the
   // grant starts the shot in the same cycle. A granted shot therefore always starts, so an
   // abort can never strand a reservation that nobody returns.
+  //
+  // Ready from the demodulator is registered with the other conditions. It cannot fall
+  // between that cycle and the window, because calibration and weight writes are refused
+  // while a shot is held, and an abort restarts the refill only by closing the window of a
+  // shot that has already ended.
   always_ff @(posedge clk) begin
     if (!rst_n) start_ready <= 1'b0;
-    else start_ready <= waiting && head_valid && holdoff_elapsed && queues_ok && !abort_block;
+    else
+      start_ready <= waiting && head_valid && holdoff_elapsed && queues_ok && !abort_block
+          && meas.ready;
   end
 
   assign res.req = start_ready && waiting && !abort_block;

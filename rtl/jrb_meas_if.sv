@@ -5,7 +5,8 @@ interface jrb_meas_if;
   logic meas;  // pulse: cycle of the MEAS beat handshake
   tag_t tag;
   logic win_end;  // pulse: cycle after the last window beat, or after a forced close
+  logic ready;  // a window opened now integrates with its combined weights
 
-  modport emit(output meas, output tag, input win_end);
-  modport demod(input meas, input tag, output win_end);
+  modport emit(output meas, output tag, input win_end, input ready);
+  modport demod(input meas, input tag, output win_end, output ready);
 endinterface

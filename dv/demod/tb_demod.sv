@@ -11,6 +11,7 @@ module tb_demod;
   localparam int unsigned PRIME_CYCLES = 32;
   localparam int unsigned READY_CYCLES = 11;  // weight write request to first window beat
   localparam int unsigned ABORT_READY_CYCLES = 13;  // abort closing a window to first beat
+  localparam int unsigned REFILL_CYCLES = 10;  // restart of the prefetch to meas.ready
   localparam longint ACC_MAX = (longint'(1) <<< (ACC_W - 1)) - 1;
   localparam int unsigned WATCHDOG = 4_000_000;
 
@@ -735,6 +736,55 @@ module tb_demod;
     write_row(6, 0, row_data(6, 0));
     wait_cycles(READY_CYCLES - 3);
     run_window(16, 1);
+    wait_cycles(PRIME_CYCLES);
+    test_ready_edge();
+  endtask
+
+  // READY
+  // meas.ready must fall in the cycle that restarts the prefetch and rise exactly when a
+  // window opened at once is integrated, which the windows opened in its first cycle and in
+  // the cycle before show.
+  task automatic count_to_ready(output int cycles);
+    cycles = 0;
+    while (!meas_bus.ready && cycles < PRIME_CYCLES) begin
+      @(negedge clk);
+      noise_inputs();
+      cycles++;
+    end
+  endtask
+
+  task automatic restart_prefetch(input bit by_write);
+    if (by_write) begin
+      write_row(5, 0, row_data(5, 0));
+    end else begin
+      @(negedge clk);
+      noise_inputs();
+      cfg.ftw[2] = cfg.ftw[2] + 32'h0010_0000;
+    end
+    #0.1;
+    if (meas_bus.ready) fail("meas.ready high in the cycle that restarts the prefetch");
+  endtask
+
+  task automatic test_ready_edge();
+    int cycles;
+    set_window(16, 0);
+    fill_samples(SAMPLES_RANDOM, 16, 0);
+    for (int by_write = 0; by_write < 2; by_write++) begin
+      restart_prefetch(by_write[0]);
+      count_to_ready(cycles);
+      if (cycles != REFILL_CYCLES)
+        fail($sformatf(
+             "meas.ready rose %0d cycles after the restart, expected %0d", cycles, REFILL_CYCLES));
+      wait_cycles(PRIME_CYCLES);
+      restart_prefetch(by_write[0]);
+      wait_cycles(REFILL_CYCLES - 1);
+      run_window(16, 0);
+      wait_cycles(PRIME_CYCLES);
+      restart_prefetch(by_write[0]);
+      wait_cycles(REFILL_CYCLES - 2);
+      run_window(16, 0, -1, 1'b1, 1'b0);
+      wait_cycles(PRIME_CYCLES);
+    end
   endtask
 
   task automatic test_saturation();

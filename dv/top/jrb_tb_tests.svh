@@ -589,6 +589,7 @@ task automatic run_test(input string name);
     "top_ro_windows": test_ro_windows();
     "top_edges": test_edges();
     "top_rejection_boundary": test_rejection_boundary();
+    "top_refill_start": test_refill_start();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

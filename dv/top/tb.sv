@@ -598,6 +598,7 @@ module tb;
   `include "jrb_tb_tests_review.svh"
   `include "jrb_tb_tests_abort.svh"
   `include "jrb_tb_tests_cases.svh"
+  `include "jrb_tb_tests_ready.svh"
 
   // MAIN
   initial begin

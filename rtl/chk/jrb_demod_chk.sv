@@ -9,6 +9,10 @@ module jrb_demod_chk
     input logic        clk,
     input logic        rst_n,
     input logic        meas,
+    input logic        ready,
+    input logic        first,
+    input logic        last,
+    input logic        unprimed,
     input logic        win_end,
     input logic        window_idle,
     input logic        iq_valid,
@@ -45,6 +49,28 @@ module jrb_demod_chk
       wt_req && !wt_we, READ_LATENCY
   ));
 
+  // READINESS
+  // A window whose MEAS found ready high must never take the unprimed fallback, and nothing
+  // may restart the prefetch under it.
+  logic trusted;
+  logic trusted_now;
+
+  assign trusted_now = trusted || (meas && ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) trusted <= 1'b0;
+    else trusted <= trusted_now && !last;
+  end
+
+  a_ready_window_primed :
+  assert property (@(posedge clk) disable iff (!rst_n) first && trusted_now |-> !unprimed);
+
+  a_ready_window_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) trusted_now |-> !restart);
+
+  a_not_ready_in_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) restart || wt_req |-> !ready);
+
   // PREFETCH BUFFER
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop && !restart |-> count != '0);
@@ -70,6 +96,10 @@ bind jrb_demod jrb_demod_chk u_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .meas        (meas.meas),
+    .ready       (meas.ready),
+    .first       (u_window.first),
+    .last        (u_window.last),
+    .unprimed    (u_window.unprimed),
     .win_end     (meas.win_end),
     .window_idle (u_window.state == u_window.WIN_IDLE),
     .iq_valid    (iq.valid),

@@ -28,6 +28,7 @@ module jrb_emit_chk
     input logic  [         1:0] desc_count,
 
     // RESERVATION AND READOUT
+    input logic meas_ready,
     input logic res_req,
     input logic res_grant,
     input logic meas_pulse,
@@ -106,6 +107,14 @@ module jrb_emit_chk
   a_grant_starts :
   assert property (res_req && res_grant |=> started);
 
+  // DEMODULATOR READY
+  // A shot starts only while the combined weights are ready, and nothing restarts them
+  // before its MEAS beat is accepted.
+  a_start_on_ready :
+  assert property (res_req && res_grant |-> meas_ready);
+  a_ready_until_meas :
+  assert property (running |-> meas_ready);
+
   // READOUT
   a_meas_handshake :
   assert property (meas_pulse |-> tvalid && tready && tlast && !readout_pending);
@@ -149,6 +158,7 @@ bind jrb_emit jrb_emit_chk u_emit_chk (
     .running(running),
     .head_id(desc[head_slot].tag.shot_id),
     .desc_count(desc_count),
+    .meas_ready(meas.ready),
     .res_req(res.req),
     .res_grant(res.grant),
     .meas_pulse(meas.meas),
