@@ -134,6 +134,75 @@ module jrb_tb_axil (
   endtask
 
   // READ
+  // Two writes with the second AW and W presented right after the first handshake, while the
+  // first write still waits for its B response.
+  task automatic write_overlapped(input logic [15:0] first_addr, input logic [31:0] first_data,
+                                  input logic [15:0] second_addr, input logic [31:0] second_data,
+                                  output logic [1:0] first_resp, output logic [1:0] second_resp);
+    int waited;
+    int responses;
+    @(negedge clk);
+    awvalid = 1;
+    awaddr = first_addr;
+    wvalid = 1;
+    wdata = first_data;
+    wstrb = 4'hF;
+    bready = 1;
+    responses = 0;
+    fork
+      begin
+        waited = 0;
+        do begin
+          @(posedge clk);
+          waited++;
+        end while (!(awready && rst_n) && waited < timeout_cycles);
+        @(negedge clk);
+        awaddr = second_addr;
+        do begin
+          @(posedge clk);
+          waited++;
+        end while (!(awready && rst_n) && waited < timeout_cycles);
+        if (waited >= timeout_cycles) fail("AWREADY timeout in an overlapped write");
+        @(negedge clk);
+        awvalid = 0;
+      end
+      begin
+        int w_waited;
+        w_waited = 0;
+        do begin
+          @(posedge clk);
+          w_waited++;
+        end while (!(wready && rst_n) && w_waited < timeout_cycles);
+        @(negedge clk);
+        wdata = second_data;
+        do begin
+          @(posedge clk);
+          w_waited++;
+        end while (!(wready && rst_n) && w_waited < timeout_cycles);
+        if (w_waited >= timeout_cycles) fail("WREADY timeout in an overlapped write");
+        @(negedge clk);
+        wvalid = 0;
+      end
+      begin
+        int b_waited;
+        b_waited = 0;
+        while (responses < 2 && b_waited < timeout_cycles) begin
+          @(posedge clk);
+          b_waited++;
+          if (bvalid) begin
+            if (responses == 0) first_resp = bresp;
+            else second_resp = bresp;
+            responses++;
+          end
+        end
+        if (responses < 2) fail("BVALID timeout in an overlapped write");
+      end
+    join
+    b_cycle = cycle;
+    @(negedge clk);
+    bready = 0;
+  endtask
+
   task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
     int waited;
     if (immediate > 0) immediate--;

@@ -590,6 +590,8 @@ task automatic run_test(input string name);
     "top_edges": test_edges();
     "top_rejection_boundary": test_rejection_boundary();
     "top_refill_start": test_refill_start();
+    "top_regs_readback": test_regs_readback();
+    "top_axil_overlap": test_axil_overlap();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

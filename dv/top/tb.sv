@@ -599,6 +599,7 @@ module tb;
   `include "jrb_tb_tests_abort.svh"
   `include "jrb_tb_tests_cases.svh"
   `include "jrb_tb_tests_ready.svh"
+  `include "jrb_tb_tests_regs.svh"
 
   // MAIN
   initial begin

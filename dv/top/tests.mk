@@ -7,7 +7,8 @@ TOP_TESTS := top_rb1_e2e top_slverr top_len_edges top_ilv_identity top_back_to_b
   top_adc_gap_phase top_abort_full_fifo top_stall_reset_beat top_holdoff_after_reset top_reserve_room \
   top_irb_x90 top_irb_4096 top_weights_window top_rb1_decay \
   top_abort_long_readout top_abort_sweep top_reset_sweep top_abort_random top_ro_windows \
-  top_edges top_rejection_boundary top_refill_start
+  top_edges top_rejection_boundary top_refill_start \
+  top_regs_readback top_axil_overlap
 
 TESTS += $(TOP_TESTS)
 $(foreach t,$(TOP_TESTS),$(eval $(t)_TOP := tb))
