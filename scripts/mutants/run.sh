@@ -100,7 +100,8 @@ while IFS=$'\t' read -r row _ _ _ status; do
   case $status in
     killed) killed=$((killed + 1)) ;;
     survived)
-      if [ -n "$note" ]; then
+      # Only a proof of equivalence or a waiver with its reason excuses a survivor.
+      if [[ $note == equivalent:* || $note == waived:* ]]; then
         echo "row $row survived, noted: $note"
       else
         survived=$((survived + 1))
