@@ -82,11 +82,6 @@ module jrb_cliff1_group
   // OUTPUT REGISTER
   logic                out_loaded;
 
-  function automatic logic kept(logic keep_valid_in, logic [SHOTID_W-1:0] keep_in,
-                                logic [SHOTID_W-1:0] shot);
-    return keep_valid_in && shot == keep_in;
-  endfunction
-
   // CREDITS
   assign credits_avail = {1'b0, credits} + (CREDIT_W + 1)'(credit);
   assign can_issue = credits_avail != '0 && !flush;
@@ -94,8 +89,8 @@ module jrb_cliff1_group
   assign issue_cliff = in_valid && in_ready;
   assign issue_rec = can_issue && rec_due;
 
-  assign s1_drop = flush && !kept(keep_valid, keep_id, s1_shot);
-  assign s2_drop = flush && !kept(keep_valid, keep_id, s2_shot);
+  assign s1_drop = flush && !shot_kept(keep_valid, keep_id, s1_shot);
+  assign s2_drop = flush && !shot_kept(keep_valid, keep_id, s2_shot);
   assign refund = 2'(s1_valid && s1_drop) + 2'(s2_valid && s2_drop);
 
   always_ff @(posedge clk) begin
@@ -112,7 +107,7 @@ module jrb_cliff1_group
       rec_due <= 1'b0;
     end else if (issue_cliff && in_last) begin
       rec_due <= 1'b1;
-    end else if (issue_rec || (flush && !kept(keep_valid, keep_id, rec_shot))) begin
+    end else if (issue_rec || (flush && !shot_kept(keep_valid, keep_id, rec_shot))) begin
       rec_due <= 1'b0;
     end
   end
@@ -167,7 +162,7 @@ module jrb_cliff1_group
       product <= '0;
     end else if (s2_go) begin
       product <= s2_rec ? '0 : MUL[s2_folded][product];
-    end else if (flush && !kept(keep_valid, keep_id, product_shot)) begin
+    end else if (flush && !shot_kept(keep_valid, keep_id, product_shot)) begin
       product <= '0;
     end
   end

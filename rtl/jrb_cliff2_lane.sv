@@ -83,11 +83,6 @@ module jrb_cliff2_lane
     $error("recovery tail does not match the inverse and index latencies");
   end
 
-  function automatic logic kept(logic keep_valid_in, logic [SHOTID_W-1:0] keep_in,
-                                logic [SHOTID_W-1:0] shot);
-    return keep_valid_in && shot == keep_in;
-  endfunction
-
   // LOOP ENTRY
   // A Clifford waits while a recovery is in the tail, so that it cannot overtake it.
   assign credits_avail = {1'b0, credits} + (CREDIT_W + 1)'(credit);
@@ -107,7 +102,7 @@ module jrb_cliff2_lane
       rec_due <= 1'b0;
     end else if (issue_cliff && in_last) begin
       rec_due <= 1'b1;
-    end else if (issue_rec || (flush && !kept(keep_valid, keep_id, rec_shot))) begin
+    end else if (issue_rec || (flush && !shot_kept(keep_valid, keep_id, rec_shot))) begin
       rec_due <= 1'b0;
     end
   end
@@ -122,7 +117,7 @@ module jrb_cliff2_lane
       front_valid <= '0;
     end else if (flush) begin
       for (int k = 0; k < FRONT; k++) begin
-        front_valid[k] <= front_valid[k] && kept(keep_valid, keep_id, front_item[k].shot);
+        front_valid[k] <= front_valid[k] && shot_kept(keep_valid, keep_id, front_item[k].shot);
       end
     end else if (front_move) begin
       front_valid <= {front_valid[FRONT-2:0], issue_cliff || issue_rec};
@@ -171,8 +166,8 @@ module jrb_cliff2_lane
   end
 
   // CREDITS
-  assign t1_drop = flush && !kept(keep_valid, keep_id, t1_shot);
-  assign t2_drop = flush && !kept(keep_valid, keep_id, t2_shot);
+  assign t1_drop = flush && !shot_kept(keep_valid, keep_id, t1_shot);
+  assign t2_drop = flush && !shot_kept(keep_valid, keep_id, t2_shot);
   assign refund  = 2'(t1_valid && t1_drop) + 2'(t2_valid && t2_drop);
 
   always_ff @(posedge clk) begin
@@ -191,7 +186,7 @@ module jrb_cliff2_lane
     end else if (take_cliff) begin
       product      <= compose_table(head_conj, product);
       product_shot <= front_item[HEAD].shot;
-    end else if (take_rec || (flush && !kept(keep_valid, keep_id, product_shot))) begin
+    end else if (take_rec || (flush && !shot_kept(keep_valid, keep_id, product_shot))) begin
       product <= TAB_IDENTITY;
     end
   end

@@ -201,6 +201,12 @@ package jrb_pkg;
   } cfg_t;
 
   // HELPERS
+  // a flush keeps only the named started shot
+  function automatic logic shot_kept(logic keep_valid, logic [SHOTID_W-1:0] keep_id,
+                                     logic [SHOTID_W-1:0] shot);
+    return keep_valid && shot == keep_id;
+  endfunction
+
   function automatic logic [6:0] result_beats(mode_e mode, logic [NQ-1:0] mask);
     logic [3:0] groups;
     logic [6:0] per_group;
