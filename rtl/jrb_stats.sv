@@ -356,15 +356,19 @@ module jrb_stats
       held_beats    <= '0;
       release_valid <= 1'b0;
       release_beats <= '0;
-    end else begin
-      release_valid <= count && (held || shot_early);
+    end else if (count) begin
+      release_valid <= held || shot_early;
       release_beats <= shot_early ? held_plus_unused : held_only;
-      if (count) begin
-        held       <= !shot_last && !shot_early;
-        held_beats <= unused_beats;
-      end else if (tok_go) begin
-        held <= 1'b0;
-      end
+      held          <= !shot_last && !shot_early;
+      held_beats    <= unused_beats;
+    end else if (held && tok_pending && !tok_match) begin
+      // The job's end shows later shots, so the held shot is not its last.
+      release_valid <= 1'b1;
+      release_beats <= held_beats;
+      held          <= 1'b0;
+    end else begin
+      release_valid <= 1'b0;
+      if (tok_go) held <= 1'b0;
     end
   end
 
