@@ -508,8 +508,8 @@ every job it holds, and raises ABORTING. The jobs queued when the abort took
 effect are then fetched, one a cycle, and dropped. ABORTING falls in the
 second cycle after the last queue entry held at the abort is retired, and
 the next job can be fetched in that cycle. An abort on an idle engine sends
-no flush and raises no ABORTING, and the emitter takes shots again two
-cycles after it.
+no flush and raises no ABORTING, and the emitter takes shot descriptors
+again three cycles after it (``shot.ready`` in cycle ``A + 3``).
 
 Gate emitter
 ~~~~~~~~~~~~
