@@ -65,7 +65,8 @@ task automatic abort_then_push(input job_desc_t running, input job_desc_t next,
   stage(next);
   u_axil.read_ok(REG_MISSED_READOUTS, missed_before);
   invalid_before = u_plant.invalid_readouts;
-  `JRB_WAIT_FOR(u_sb.shots_seen >= 2 + base && u_plant.win_open && cycle >= u_plant.win_first + 4,
+  // four beats into a window, so the write lands well inside it
+  `JRB_WAIT_FOR(u_sb.shots_seen >= 2 + base && u_plant.win_open && cycle == u_plant.win_first + 4,
                 20000)
   base = u_sb.shots_seen;
   if (same_write) begin
