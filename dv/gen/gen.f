@@ -12,5 +12,6 @@ rtl/jrb_cliff1_group.sv
 rtl/jrb_cliff1.sv
 rtl/chk/jrb_rand_chk.sv
 rtl/chk/jrb_cliff1_chk.sv
+dv/gen/jrb_gen_pkg.sv
 dv/gen/tb_gen.sv
 dv/gen/tb_rand.sv

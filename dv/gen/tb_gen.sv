@@ -2,45 +2,9 @@
 module tb_gen;
   import jrb_pkg::*;
   import jrb_model_dpi::*;
+  import jrb_gen_pkg::*;
 
   localparam int unsigned MAX_AHEAD = 3;  // shots issued and not yet finished
-
-  // SHOT RECORD
-  class shot_c;
-    int unsigned          id;
-    bit                   new_block;
-    logic        [NQ-1:0] mask;
-    int                   seq_idx;
-    int                   len_idx;
-    int                   length;
-    bit                   ilv_en;
-    int                   ilv_idx;
-    logic        [  63:0] seed;
-    int                   cliffs    [NQ] [$];
-    int                   recovery  [NQ];
-    bit                   done      [NQ];
-
-    function void predict();
-      int unsigned s0, s1, s2, s3;
-      chandle lane;
-      for (int g = 0; g < NQ; g++) begin
-        cliffs[g].delete();
-        done[g] = !mask[g];
-        if (!mask[g]) continue;
-        jrb_block_state(seed[31:0], seed[63:32], g, len_idx, seq_idx, s0, s1, s2, s3);
-        lane = jrb_lane_new(0, s0, s1, s2, s3);
-        for (int i = 0; i < length; i++) cliffs[g].push_back(jrb_lane_next(lane));
-        jrb_lane_free(lane);
-        recovery[g] = jrb_recovery(0, int'(ilv_en), ilv_idx, length, seed[31:0], seed[63:32], g,
-                                   len_idx, seq_idx);
-      end
-    endfunction
-
-    function bit finished();
-      foreach (done[g]) if (!done[g]) return 1'b0;
-      return 1'b1;
-    endfunction
-  endclass
 
   logic clk;
   logic rst_n;
