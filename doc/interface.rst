@@ -487,12 +487,12 @@ bit named.
 
 A descriptor is bad when any of these holds:
 
-- the mode is RB2, which this release does not run
-- the group mask is 0, or a mask bit above 3 is set in ASSIGN2
-- in RB1, the number of lengths is 0 or above 16, or a used length is 0 or
-  above 4,096
+- the group mask is 0, or a mask bit above 3 is set in RB2 or ASSIGN2
+- in RB1 and RB2, the number of lengths is 0 or above 16, or a used length
+  is 0 or above 4,096
 - the sequence count is 0 or above 256, or the shot count is 0
-- in RB1, interleaving is on with an index of 24 or more
+- interleaving is on with an index of 24 or more in RB1, or of 11,520 or
+  more in RB2
 - two enabled groups use the same physical qubit, or the two qubits of an
   enabled pair are the same
 

@@ -43,11 +43,6 @@ the physical qubits of the enabled groups are the enabled qubits.
      - up to 4 pairs
      - the preparation of one basis state per pair
 
-Two-qubit RB (RB2) is refused at push in this release, because the emitter's
-expansion of two-qubit Cliffords into native ops is not built. The two-qubit
-algebra below is built and tested as a unit of its own (``jrb_cliff2``), and
-two-qubit assignment jobs run.
-
 Single-qubit Cliffords
 ----------------------
 

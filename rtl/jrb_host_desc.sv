@@ -20,7 +20,6 @@ module jrb_host_desc
   assign unused_fields = ^{staged.job_id, staged.reset_en, staged.seed};
 
   // STAGE 1: FIELD COMPARES
-  logic                mode_bad;
   logic                pair_mode;
   logic                rb_mode;
   logic [      NQ-1:0] mask_q;
@@ -34,7 +33,6 @@ module jrb_host_desc
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mode_bad   <= 1'b0;
       pair_mode  <= 1'b0;
       rb_mode    <= 1'b0;
       mask_q     <= '0;
@@ -46,7 +44,6 @@ module jrb_host_desc
       ilv_bad    <= 1'b0;
       same_qubit <= '0;
     end else begin
-      mode_bad  <= staged.mode == MODE_RB2;
       pair_mode <= staged.mode == MODE_RB2 || staged.mode == MODE_ASSIGN2;
       rb_mode   <= staged.mode == MODE_RB1 || staged.mode == MODE_RB2;
       mask_q    <= staged.mask;
@@ -57,7 +54,8 @@ module jrb_host_desc
       end
       nseq_bad  <= staged.nseq == '0 || staged.nseq > NSEQ_W'(256);
       shots_bad <= staged.shots == '0;
-      ilv_bad   <= staged.mode == MODE_RB1 && staged.ilv_en && staged.ilv_idx >= CIDX_W'(NC1);
+      ilv_bad   <= staged.ilv_en && ((staged.mode == MODE_RB1 && staged.ilv_idx >= CIDX_W'(NC1))
+          || (staged.mode == MODE_RB2 && staged.ilv_idx >= CIDX_W'(NC2)));
       for (int i = 0; i < NQ; i++) begin
         for (int j = i + 1; j < NQ; j++) begin
           same_qubit[pair_index(i, j)] <= staged.qmap[i] == staged.qmap[j];
@@ -96,7 +94,7 @@ module jrb_host_desc
     if (!rst_n) begin
       desc_ok <= 1'b0;
     end else begin
-      desc_ok <= !(mode_bad || mask_q == '0 || pair_mask_bad || lengths_bad || nseq_bad ||
+      desc_ok <= !(mask_q == '0 || pair_mask_bad || lengths_bad || nseq_bad ||
                    shots_bad || ilv_bad || duplicate);
     end
   end

@@ -141,7 +141,7 @@ int jrb_job_bad(void *handle)
   job_t *job = (job_t *)handle;
   int used = 0;
 
-  if (job->mode == MODE_RB2 || job->mask == 0)
+  if (job->mask == 0)
     return 1;
   if (pair_mode(job) && (job->mask & 0xf0))
     return 1;
@@ -155,6 +155,8 @@ int jrb_job_bad(void *handle)
   if (job->nseq < 1 || job->nseq > 256 || job->shots < 1)
     return 1;
   if (job->mode == MODE_RB1 && job->ilv_en && job->ilv_idx >= 24)
+    return 1;
+  if (job->mode == MODE_RB2 && job->ilv_en && job->ilv_idx >= 11520)
     return 1;
   for (int g = 0; g < ngroups(job); g++) {
     if (!enabled(job, g))

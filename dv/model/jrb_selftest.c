@@ -806,7 +806,7 @@ static void check_jobs(int count)
     for (int i = 0; i < nlen; i++)
       jrb_job_set_len(job, i, i == 0 ? 1 : 1 + (int)(stim() % 64));
     jrb_job_set_dur(job, dur[0], dur[1], dur[2]);
-    CHECK(jrb_job_bad(job) == (mode == 1), "descriptor of job %d", n);
+    CHECK(jrb_job_bad(job) == 0, "descriptor of job %d", n);
 
     long long shots_seen = 0;
     int nblk = mode == 2 ? 2 : mode == 3 ? 4 : nlen;
