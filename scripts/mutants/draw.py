@@ -31,6 +31,7 @@ UNITS = {
     "jrb_demod": "rtl/jrb_demod*.sv",
     "jrb_disc": "rtl/jrb_disc*.sv",
     "jrb_stats": "rtl/jrb_stats*.sv",
+    "jrb_top": "rtl/jrb_top.sv",
 }
 UNIT_TEST = {
     "jrb_rand": "gen_mixed",
@@ -251,11 +252,29 @@ def unit_files(root, unit):
     return [f for f in files if not f.endswith("_pkg.sv") and not f.endswith("_if.sv")]
 
 
-def candidates(root, unit, taken=frozenset()):
+def added_lines(root, since):
+    """Line numbers added since a revision, by file."""
+    diff = subprocess.run(["git", "-C", root, "diff", "-U0", since, "--", "rtl"],
+                          capture_output=True, text=True, check=True).stdout
+    added = {}
+    path = None
+    for text in diff.split("\n"):
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            span = text.split()[2][1:].split(",")
+            first, count = int(span[0]), int(span[1]) if len(span) > 1 else 1
+            added.setdefault(path, set()).update(range(first, first + count))
+    return added
+
+
+def candidates(root, unit, taken=frozenset(), added=None):
     result = []
     for path in unit_files(root, unit):
         relative = os.path.relpath(path, root)
         for number, full, kind, line, comment in scan(path):
+            if added is not None and number not in added.get(relative, ()):
+                continue
             if (relative, full) not in taken:
                 result.append((relative, number, full, kind, line, comment))
     return result
@@ -316,11 +335,11 @@ def shuffle(keys, count, label):
     return result.stdout.split()
 
 
-def draw(root, units, shares, first_row, taken):
+def draw(root, units, shares, first_row, taken, added=None):
     pools = {}
     for unit in units:
         pools[unit] = {"control": [], "datapath": []}
-        for entry in candidates(root, unit, taken):
+        for entry in candidates(root, unit, taken, added):
             pools[unit][entry[3]].append(entry)
     total = sum(shares.values())
     control_lines = sum(len(pools[u]["control"]) for u in units)
@@ -370,9 +389,12 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--table", default=None)
     parser.add_argument("--add", nargs="+", metavar="UNIT", help="draw the share of units added later")
-    parser.add_argument("--test", help="test of the added units, where it is not in the unit list")
+    parser.add_argument("--test", help="test of the added units or lines, where it is not in the unit list")
     parser.add_argument("--list", nargs="*", metavar="UNIT", help="print candidate lines and stop")
     parser.add_argument("--prune", metavar="RESULTS", help="remove rows that did not build or lost their line")
+    parser.add_argument("--since", metavar="REV", help="draw only from lines added since REV")
+    parser.add_argument("--count", type=int, help="rows to draw with --since")
+    parser.add_argument("--units", nargs="+", metavar="UNIT", help="units to draw from with --since")
     args = parser.parse_args()
     root = args.root
     table = args.table or os.path.join(root, TABLE)
@@ -398,7 +420,20 @@ def main():
     units = [u for u in UNITS if present(root, u)]
     weights = {u: len(candidates(root, u)) for u in units}
 
-    if args.add:
+    if args.since:
+        # rows for lines added after the first draw, all against the test given
+        if not args.count or not args.units or not args.test:
+            sys.exit("draw: --since needs --count, --units and --test")
+        UNIT_TEST.update({u: args.test for u in args.units})
+        added = added_lines(root, args.since)
+        weights = {u: len(candidates(root, u, taken, added)) for u in args.units}
+        if not any(weights.values()):
+            sys.exit("draw: no candidate lines added since " + args.since)
+        shares = largest_remainder(args.count, weights)
+        first = max((int(r["row"]) for r in existing), default=0) + 1
+        rows = draw(root, args.units, shares, first, taken, added)
+        write_table(table, existing + rows)
+    elif args.add:
         drawn = {r["unit"] for r in existing}
         for unit in args.add:
             if unit not in UNITS or not present(root, unit):
