@@ -527,7 +527,18 @@ whose shots are shorter than that (length 1 with a holdoff delay of a few
 cycles) start 34 cycles apart instead of at the holdoff. With a delay of 128
 cycles or more no shot waits on seeding. On idle lanes we measured the first
 index of a new block at the algebra 42 cycles after its command in
-single-qubit RB and 48 cycles in two-qubit RB.
+single-qubit RB and 48 cycles in two-qubit RB (``make run-gen_rand2q``).
+
+Every step of the quarter rounds has the form ``x += y; z = (z ^ x) <<< k``.
+The seeder keeps the four words in fixed registers for ``x``, ``y``, ``z``
+and ``w`` and lets them trade places after each step, so the adder takes its
+operands straight from flops with no select in front of it. The rotation
+amount comes from a one-hot ring register that steps with the rounds, so no
+decode of the step count reaches the datapath. Synthesis puts the step at
++677 ps of slack (ideal clock) at 3.0 ns, where the version with an operand
+select behind the step counter had +178 ps. Each step needs the sum of the
+one before, so a pipeline register inside the step would double the 32
+cycles, and we did not add one.
 
 A lane steps at most once a cycle. The output scrambler takes two stages
 (``s1 * 5``, then the rotation and ``* 9``, one add each), and the candidate
