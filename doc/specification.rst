@@ -491,7 +491,9 @@ the register reloads once both have taken it, so a shot can be issued every
 second cycle. Because the emitter holds at most one descriptor beyond its
 running shot, at most two shots are issued and not yet started. The next job
 is fetched in the cycle its predecessor's last shot enters the issue
-register, so shots run on across a job boundary without a gap. Shot ids
+register, so shots run on across a job boundary without a gap. The one
+exception is an assignment job, which waits to be fetched while two other
+assignment jobs are held (see Statistics). Shot ids
 count issued shots, assignment shots included, and the ids of flushed shots
 are not reused.
 
@@ -844,7 +846,63 @@ added into a 41-bit projection, and the projection is compared with ``T
 Statistics
 ~~~~~~~~~~
 
-Assignment counts are kept in one matrix bank per job queue entry, so a job
-never counts into a bank whose records are still queued. The job-end token
-of a job reaches statistics before the first readout of the next job,
-because the sequencer decides a job's end when its last shot starts.
+The job-end token of a job reaches statistics before the first readout of
+the next job, because the sequencer decides a job's end when its last shot
+starts. Readouts, tokens and records therefore follow job order, and the
+assignment records and job-end entry of a job are queued in the cycle after
+its last readout is counted.
+
+Assignment counts are kept in two matrix banks of eight rows, each row
+holding eight 24-bit counts (a pair uses two rows). Assignment jobs take the
+banks in turn. A job counts into its bank from its first readout, queues
+its assignment records when its last readout is counted, and frees the bank
+when its job-end beat is loaded for the result FIFO. The counts are read
+while the record beats are written, so a bank must not be counted into
+again until then.
+
+The record queue drains at one beat a cycle whatever the result stream
+does, because every queued beat except the job-end record of a dropped job
+holds a reservation, and a reserved beat always finds room in the FIFO. A
+stalled stream therefore stops new shots at the reservation, not the
+writing of records. The time a bank stays busy after its job's last readout
+is bounded by the reserved beats queued ahead of it (at most 64), not by the
+stream.
+
+That bound is still longer than the shortest job. With REP_DELAY below 4,
+RO_DELAY 0 and RO_BEATS 1, one-beat assignment shots give readouts as
+little as 5 cycles apart. Take an ASSIGN2 job on four pairs (29 record beats) followed by
+ASSIGN1 jobs of one group and one round (two shots, 4 beats each). The
+reservations of all of them fit in the FIFO together (29 + 4 + 4 + 4 beats),
+so only timing keeps the later jobs from counting while the first job's 29
+beats are still being written. In a top-level run of this case the third
+job counted both its readouts before the first job's job-end beat was
+loaded, so three banks were in use. Without a further rule the job queue's
+four entries are the only bound, which is why there used to be one bank per
+entry.
+
+We keep two banks and let the sequencer enforce the rule instead: an
+assignment job is fetched to run only while fewer than two assignment jobs
+are held (fetched and not yet retired). A job retires after its job-end
+beat is written into the result FIFO, which is after its bank was freed.
+The job that last used a bank is two assignment jobs back, so it has
+retired before the next job that takes the bank is even fetched. Dropped
+jobs count nothing and take no bank, and after an abort no job runs until
+every held job has retired.
+
+The rule costs a gap between shots only with short delays. With a delay of
+128 cycles or more the oldest job retires long before the third job's first
+shot may start, so no shot waits on it. In the run above the third job was
+fetched three cycles after the first job's job-end beat was loaded, and its
+first shot started 46 cycles after the second job's last shot instead of 9.
+With the rule removed from a copy of the sequencer, the same run counted
+the third job into the first job's bank while those records were being
+written, and the scoreboard found wrong counts in the assignment records.
+
+The statistics checker asserts that no readout is counted into, and no job
+closes on, a bank whose records are still queued (``a_bank_free``,
+``a_bank_close_free``). The sequencer checker keeps its own count of
+assignment jobs fetched to run and not retired, from the fetch and retire
+order alone, and asserts that it never exceeds two (``assign_banks``).
+
+Going from four banks to two took statistics from 47,818 to 33,385 cells
+(10,931 to 7,682 registers) in synthesis.

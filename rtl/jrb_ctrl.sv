@@ -22,8 +22,15 @@ module jrb_ctrl
   logic aborting;
   logic [HELD_W-1:0] drop_left;  // queued jobs still to fetch and drop
   logic [HELD_W-1:0] held;  // fetched jobs not yet retired
-  logic run_fetch;
+  logic run_fetch;  // the next job may run
+  logic run_take;  // and has a bank if it needs one
   logic drop_fetch;
+
+  // ASSIGNMENT BANKS
+  logic [JOBQ_DEPTH-1:0] bank_held;  // running assignment jobs by queue entry
+  logic [SLOT_W-1:0] retire_slot;  // oldest queue entry
+  logic fetch_assign;
+  logic bank_free;
 
   // CURRENT JOB
   logic cur_valid;
@@ -103,8 +110,9 @@ module jrb_ctrl
   // Nothing is fetched or loaded in the abort cycle, so the queued count
   // taken with the abort is exact.
   assign run_fetch = job.valid && !job.abort && !aborting && (!cur_valid || (stage_load && job_last));
+  assign run_take = run_fetch && (bank_free || !fetch_assign);
   assign drop_fetch = job.valid && aborting && drop_left != '0;
-  assign job.fetch = run_fetch || drop_fetch;
+  assign job.fetch = run_take || drop_fetch;
 
   assign job.aborting = aborting;
   assign job.busy = held != '0 || !shot.idle || aborting;
@@ -138,6 +146,30 @@ module jrb_ctrl
     end
   end
 
+  // ASSIGNMENT BANKS
+
+  // Statistics counts an assignment job into one of NBANK matrix banks, taken
+  // in turn, and frees the bank with the job-end record. An assignment job is
+  // therefore fetched to run only while fewer than NBANK assignment jobs are
+  // held, so its readouts never reach a bank whose records are still queued.
+  assign fetch_assign = job.job.mode inside {MODE_ASSIGN1, MODE_ASSIGN2};
+  assign bank_free = $countones(bank_held) < NBANK;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_held   <= '0;
+      retire_slot <= '0;
+    end else begin
+      if (job.retire) begin
+        bank_held[retire_slot] <= 1'b0;
+        retire_slot            <= retire_slot + 1'b1;
+      end
+      if (run_take && fetch_assign) begin
+        bank_held[job.slot] <= 1'b1;
+      end
+    end
+  end
+
   // CURRENT JOB
 
   always_ff @(posedge clk) begin
@@ -145,7 +177,7 @@ module jrb_ctrl
       cur_valid <= 1'b0;
     end else if (abort_engage) begin
       cur_valid <= 1'b0;
-    end else if (run_fetch) begin
+    end else if (run_take) begin
       cur_valid <= 1'b1;
     end else if (stage_load && job_last) begin
       cur_valid <= 1'b0;
@@ -153,7 +185,7 @@ module jrb_ctrl
   end
 
   always_ff @(posedge clk) begin
-    if (run_fetch) begin
+    if (run_take) begin
       cur_slot      <= job.slot;
       cur_job_id    <= job.job.job_id;
       cur_mode      <= job.job.mode;
@@ -188,7 +220,7 @@ module jrb_ctrl
       seq_count  <= '0;
       len_count  <= '0;
       shot_count <= '0;
-    end else if (run_fetch) begin
+    end else if (run_take) begin
       seq_count  <= '0;
       len_count  <= '0;
       shot_count <= '0;
@@ -362,7 +394,6 @@ module jrb_ctrl
 
   always_ff @(posedge clk) begin
     if (job.fetch) begin
-      ring[ring_tail].slot          <= job.slot;
       ring[ring_tail].job_id        <= job.job.job_id;
       ring[ring_tail].mode          <= job.job.mode;
       ring[ring_tail].mask          <= job.job.mask;

@@ -71,6 +71,8 @@ package jrb_pkg;
   localparam int unsigned REC_ASSIGN1_BEATS = 3;
   localparam int unsigned REC_ASSIGN2_BEATS = 7;
   localparam int unsigned COUNT_W = 24;  // assignment matrix count
+  localparam int unsigned NBANK = 2;  // assignment matrix banks
+  localparam int unsigned BANK_W = 1;
 
   // MODES
   typedef enum logic [1:0] {
@@ -176,7 +178,6 @@ package jrb_pkg;
 
   // JOB-END TOKEN, ctrl to statistics
   typedef struct packed {
-    logic [SLOT_W-1:0]    slot;
     logic [JOBID_W-1:0]   job_id;
     mode_e                mode;
     logic [NQ-1:0]        mask;

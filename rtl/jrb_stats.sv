@@ -38,7 +38,7 @@ module jrb_stats
     logic [QW-1:0]       group;
     logic                aborted;
     logic                pair;
-    logic [SLOT_W-1:0]   bank;
+    logic [BANK_W-1:0]   bank;
     logic [SEQ_W-1:0]    seq_idx;
     logic [LENIDX_W-1:0] len_idx;
     logic [LEN_W-1:0]    length;
@@ -48,7 +48,6 @@ module jrb_stats
   } entry_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0]    slot;
     logic [JOBID_W-1:0]   job_id;
     mode_e                mode;
     logic [NQ-1:0]        mask;
@@ -61,7 +60,6 @@ module jrb_stats
   // READOUT INPUT
   logic                         in_valid;
   logic                         in_invalid;
-  logic  [     SLOT_W-1:0]      in_slot;
   mode_e                        in_mode;
   logic  [         NQ-1:0]      in_mask;
   logic  [         NQ-1:0][1:0] in_read;  // state bit, or s_first + 2 s_second
@@ -97,7 +95,6 @@ module jrb_stats
   always_ff @(posedge clk) begin
     if (state.valid) begin
       in_invalid   <= state.invalid;
-      in_slot      <= state.tag.slot;
       in_mode      <= state.tag.mode;
       in_mask      <= state.tag.mask;
       in_read      <= read_code;
@@ -132,7 +129,6 @@ module jrb_stats
   logic                         tok_full;
   logic                         tok_pending;
   logic        [ JOBSHOT_W-1:0] tok_shots;
-  logic        [    SLOT_W-1:0] tok_slot;
   mode_e                        tok_mode;
   logic        [        NQ-1:0] tok_mask;
   logic                         tok_aborted;
@@ -144,7 +140,6 @@ module jrb_stats
   assign tok_full     = (tok_wr - tok_rd) == TOKQ_PTR_W'(TOKQ_DEPTH);
   assign tok_pending  = tok_proc != tok_wr;
   assign tok_shots    = token_mem[tok_proc[TOKQ_PTR_W-2:0]].shots_started;
-  assign tok_slot     = token_mem[tok_proc[TOKQ_PTR_W-2:0]].slot;
   assign tok_mode     = token_mem[tok_proc[TOKQ_PTR_W-2:0]].mode;
   assign tok_mask     = token_mem[tok_proc[TOKQ_PTR_W-2:0]].mask;
   assign tok_aborted  = token_mem[tok_proc[TOKQ_PTR_W-2:0]].status == JOB_ABORTED;
@@ -156,7 +151,6 @@ module jrb_stats
   always_ff @(posedge clk) begin
     if (jobend.valid && !tok_full) begin
       token_mem[tok_wr[TOKQ_PTR_W-2:0]] <= '{
-          slot: jobend.token.slot,
           job_id: jobend.token.job_id,
           mode: jobend.token.mode,
           mask: jobend.token.mask,
@@ -278,15 +272,22 @@ module jrb_stats
   end
 
   // ASSIGNMENT MATRICES
-  // One bank per job queue entry. The host reuses an entry only after the
-  // job-end record of its job is written, so no job counts into a bank whose
-  // records are still queued.
-  row_t [JOBQ_DEPTH-1:0][NQ-1:0]              matrix;
-  logic [JOBQ_DEPTH-1:0][NQ-1:0][MISS8_W-1:0] matrix_missed;
-  logic [JOBQ_DEPTH-1:0]                      bank_clear;
-  logic                                       assign_close;
+  // Assignment jobs take the banks in turn, a new one at each assignment
+  // close. The sequencer holds at most NBANK assignment jobs that have not
+  // retired, so a bank is cleared by the job-end record of its previous job
+  // before the next job that takes it counts a readout.
+  row_t [ NBANK-1:0][NQ-1:0]              matrix;
+  logic [ NBANK-1:0][NQ-1:0][MISS8_W-1:0] matrix_missed;
+  logic [ NBANK-1:0]                      bank_clear;
+  logic [BANK_W-1:0]                      count_bank;
+  logic                                   assign_close;
 
   assign assign_close = tok_go && tok_started && tok_assign;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) count_bank <= '0;
+    else if (assign_close) count_bank <= count_bank + 1'b1;
+  end
 
   logic [NQ-1:0]              row_hit;
   logic [NQ-1:0][  COL_W-1:0] row_col;
@@ -301,7 +302,7 @@ module jrb_stats
       else position = {2'b00, in_len_idx[0], in_read[owner][0]};
       row_hit[r]  = count_assign && !in_invalid && in_mask[owner] && (!in_pair || position[3] == r[0]);
       row_col[r] = position[COL_W-1:0];
-      row_next[r] = matrix[in_slot][r][row_col[r]] + COUNT_W'(1);
+      row_next[r] = matrix[count_bank][r][row_col[r]] + COUNT_W'(1);
     end
   end
 
@@ -310,12 +311,12 @@ module jrb_stats
       matrix        <= '0;
       matrix_missed <= '0;
     end else begin
-      for (int b = 0; b < JOBQ_DEPTH; b++) begin
+      for (int b = 0; b < NBANK; b++) begin
         for (int g = 0; g < NQ; g++) begin
           if (bank_clear[b]) begin
             matrix[b][g]        <= '0;
             matrix_missed[b][g] <= '0;
-          end else if (in_slot == SLOT_W'(b)) begin
+          end else if (count_bank == BANK_W'(b)) begin
             if (row_hit[g]) matrix[b][g][row_col[g]] <= row_next[g];
             if (count_assign && in_invalid && in_mask[g] && matrix_missed[b][g] != '1) begin
               matrix_missed[b][g] <= matrix_missed[b][g] + 1'b1;
@@ -415,7 +416,7 @@ module jrb_stats
     enq_common           = '0;
     enq_common.job_id    = in_job_id;
     enq_common.pair      = tok_go ? tok_mode == MODE_ASSIGN2 : in_pair;
-    enq_common.bank      = tok_slot;
+    enq_common.bank      = count_bank;
     enq_common.seq_idx   = in_seq_idx;
     enq_common.len_idx   = in_len_idx;
     enq_common.length    = in_length;
@@ -443,7 +444,7 @@ module jrb_stats
         if (enq_mask[g] && enq_rank[g] == lane_rank) begin
           enq_lane[k].group = QW'(g);
           if (enq_common.kind == ENT_ASSIGN) begin
-            enq_lane[k].missed = SHOT_W'(matrix_missed[tok_slot][g]);
+            enq_lane[k].missed = SHOT_W'(matrix_missed[count_bank][g]);
           end else begin
             enq_lane[k].survived = survived_next[g];
             enq_lane[k].failed   = failed_next[g];
@@ -600,8 +601,8 @@ module jrb_stats
 
   // matrix bank is free once its job-end beat is loaded
   always_comb begin
-    for (int b = 0; b < JOBQ_DEPTH; b++) begin
-      bank_clear[b] = tok_pop && head.kind == ENT_ASSIGN && head.bank == SLOT_W'(b);
+    for (int b = 0; b < NBANK; b++) begin
+      bank_clear[b] = tok_pop && head.kind == ENT_ASSIGN && head.bank == BANK_W'(b);
     end
   end
 

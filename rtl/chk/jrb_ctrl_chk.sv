@@ -5,8 +5,8 @@ module jrb_ctrl_chk
     input logic                     clk,
     input logic                     rst_n,
     input logic                     job_valid,
-    input logic    [    SLOT_W-1:0] job_slot,
     input logic    [   JOBID_W-1:0] job_id,
+    input mode_e                    job_mode,
     input logic    [           2:0] job_queued,
     input logic                     job_fetch,
     input logic                     job_abort,
@@ -39,19 +39,25 @@ module jrb_ctrl_chk
   localparam int unsigned PTR_W = $clog2(JOBQ_DEPTH);
 
   // SHADOW STATE
-  logic [SHOTID_W-1:0] expect_start;  // next shot the emitter may start
-  logic [SHOTID_W-1:0] expect_issue;  // next descriptor the emitter may take
-  logic [SHOTID_W-1:0] last_start;
-  logic                any_start;
-  logic [  SLOT_W-1:0] fetched_slot                                          [JOBQ_DEPTH];
-  logic [ JOBID_W-1:0] fetched_id                                            [JOBQ_DEPTH];
-  logic [   PTR_W-1:0] fetch_ptr;
-  logic [   PTR_W-1:0] token_ptr;
-  logic                shot_take;
-  logic                token_take;
+  logic [  SHOTID_W-1:0] expect_start;  // next shot the emitter may start
+  logic [  SHOTID_W-1:0] expect_issue;  // next descriptor the emitter may take
+  logic [  SHOTID_W-1:0] last_start;
+  logic                  any_start;
+  logic [   JOBID_W-1:0] fetched_id                                            [JOBQ_DEPTH];
+  logic [     PTR_W-1:0] fetch_ptr;
+  logic [     PTR_W-1:0] token_ptr;
+  logic                  shot_take;
+  logic                  token_take;
 
-  assign shot_take  = shot_valid && shot_ready;
-  assign token_take = jobend_valid && jobend_ready;
+  // ASSIGNMENT JOBS HELD
+  // counted from the fetch and retire order alone
+  logic [JOBQ_DEPTH-1:0] run_assign;  // by fetch order
+  logic [     PTR_W-1:0] retire_ptr;
+  logic [       PTR_W:0] assign_held;
+
+  assign assign_held = (PTR_W + 1)'($countones(run_assign));
+  assign shot_take   = shot_valid && shot_ready;
+  assign token_take  = jobend_valid && jobend_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -61,6 +67,8 @@ module jrb_ctrl_chk
       any_start    <= 1'b0;
       fetch_ptr    <= '0;
       token_ptr    <= '0;
+      retire_ptr   <= '0;
+      run_assign   <= '0;
     end else begin
       if (flush_flush) begin
         expect_start <= next_id;
@@ -78,9 +86,15 @@ module jrb_ctrl_chk
         any_start  <= 1'b1;
       end
       if (job_fetch) begin
-        fetched_slot[fetch_ptr] <= job_slot;
-        fetched_id[fetch_ptr]   <= job_id;
-        fetch_ptr               <= fetch_ptr + 1'b1;
+        fetched_id[fetch_ptr] <= job_id;
+        fetch_ptr             <= fetch_ptr + 1'b1;
+      end
+      if (job_retire) begin
+        retire_ptr             <= retire_ptr + 1'b1;
+        run_assign[retire_ptr] <= 1'b0;
+      end
+      if (job_fetch) begin
+        run_assign[fetch_ptr] <= !job_aborting && job_mode inside {MODE_ASSIGN1, MODE_ASSIGN2};
       end
       if (token_take) begin
         token_ptr <= token_ptr + 1'b1;
@@ -179,8 +193,7 @@ module jrb_ctrl_chk
 
   token_in_job_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    jobend_valid |-> jobend_token.slot == fetched_slot[token_ptr]
-      && jobend_token.job_id == fetched_id[token_ptr]);
+    jobend_valid |-> jobend_token.job_id == fetched_id[token_ptr]);
 
   token_done_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -190,7 +203,18 @@ module jrb_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     job_aborting || !shot_idle || held != '0 |-> job_busy);
 
+  // ASSIGNMENT BANKS
+  // Statistics has NBANK matrix banks and frees one only with its job's
+  // job-end record, so more assignment jobs held would share a bank.
+  assign_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) assign_held <= (PTR_W + 1)'(NBANK));
+
   // COVER
+  assign_fetch_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_fetch && !job_aborting && assign_held == (PTR_W + 1)'(NBANK)
+      && job_mode inside {MODE_ASSIGN1, MODE_ASSIGN2});
+
   abort_with_start :
   cover property (@(posedge clk) disable iff (!rst_n) flush_flush && flush_keep_valid);
 
@@ -209,8 +233,8 @@ bind jrb_ctrl jrb_ctrl_chk u_ctrl_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .job_valid       (job.valid),
-    .job_slot        (job.slot),
     .job_id          (job.job.job_id),
+    .job_mode        (job.job.mode),
     .job_queued      (job.queued),
     .job_fetch       (job.fetch),
     .job_abort       (job.abort),

@@ -6,29 +6,28 @@ module jrb_stats_chk
     parameter int unsigned QCOUNT_W = 7,
     parameter int unsigned ENQ_W = 4
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  rec_valid,
-    input logic                  rec_ready,
-    input logic [   AXIS_DW-1:0] rec_data,
-    input logic                  rec_last,
-    input logic                  rec_reserved,
-    input logic                  rec_retire,
-    input logic                  jobend_valid,
-    input logic                  jobend_ready,
-    input logic                  release_valid,
-    input logic [           6:0] release_beats,
-    input logic                  count,
-    input logic                  count_assign,
-    input logic                  tok_pending,
-    input logic [ JOBSHOT_W-1:0] job_count,
-    input logic [ JOBSHOT_W-1:0] tok_shots,
-    input logic                  assign_close,
-    input logic [    SLOT_W-1:0] in_slot,
-    input logic [    SLOT_W-1:0] tok_slot,
-    input logic [JOBQ_DEPTH-1:0] bank_clear,
-    input logic [  QCOUNT_W-1:0] recq_count,
-    input logic [     ENQ_W-1:0] enq_count
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 rec_valid,
+    input logic                 rec_ready,
+    input logic [  AXIS_DW-1:0] rec_data,
+    input logic                 rec_last,
+    input logic                 rec_reserved,
+    input logic                 rec_retire,
+    input logic                 jobend_valid,
+    input logic                 jobend_ready,
+    input logic                 release_valid,
+    input logic [          6:0] release_beats,
+    input logic                 count,
+    input logic                 count_assign,
+    input logic                 tok_pending,
+    input logic [JOBSHOT_W-1:0] job_count,
+    input logic [JOBSHOT_W-1:0] tok_shots,
+    input logic                 assign_close,
+    input logic [   BANK_W-1:0] count_bank,
+    input logic [    NBANK-1:0] bank_clear,
+    input logic [ QCOUNT_W-1:0] recq_count,
+    input logic [    ENQ_W-1:0] enq_count
 );
 
   logic handshake;
@@ -140,21 +139,26 @@ module jrb_stats_chk
   a_release_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> release_beats != '0);
 
-  logic [JOBQ_DEPTH-1:0] bank_busy;
+  // A bank is busy from its job's close until the job-end record has been
+  // loaded. Counting into a busy bank would corrupt records still queued.
+  logic [NBANK-1:0] bank_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank_busy <= '0;
     end else begin
-      for (int b = 0; b < JOBQ_DEPTH; b++) begin
+      for (int b = 0; b < NBANK; b++) begin
         if (bank_clear[b]) bank_busy[b] <= 1'b0;
-        else if (assign_close && tok_slot == SLOT_W'(b)) bank_busy[b] <= 1'b1;
+        else if (assign_close && count_bank == BANK_W'(b)) bank_busy[b] <= 1'b1;
       end
     end
   end
 
   a_bank_free :
-  assert property (@(posedge clk) disable iff (!rst_n) count_assign |-> !bank_busy[in_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) count_assign |-> !bank_busy[count_bank]);
+
+  a_bank_close_free :
+  assert property (@(posedge clk) disable iff (!rst_n) assign_close |-> !bank_busy[count_bank]);
 
   // COVERAGE
   c_partial_block :
@@ -169,6 +173,9 @@ module jrb_stats_chk
 
   c_full_burst :
   cover property (@(posedge clk) disable iff (!rst_n) enq_count == ENQ_W'(NQ));
+
+  c_bank_overlap :
+  cover property (@(posedge clk) disable iff (!rst_n) count_assign && bank_busy != '0);
 
 endmodule
 
@@ -195,8 +202,7 @@ bind jrb_stats jrb_stats_chk #(
     .job_count    (job_count),
     .tok_shots    (tok_shots),
     .assign_close (assign_close),
-    .in_slot      (in_slot),
-    .tok_slot     (tok_slot),
+    .count_bank   (count_bank),
     .bank_clear   (bank_clear),
     .recq_count   (recq_count),
     .enq_count    (enq_count)
