@@ -68,7 +68,7 @@ module jrb_rand_seed
   // The rotation select is a one-hot ring stepped with the rounds, so no
   // decode of the step count sits in front of the adder.
   always_ff @(posedge clk) begin
-    if (load) rot_sel <= NROT'(1);
+    if (!rst_n || load) rot_sel <= NROT'(1);
     else if (run) rot_sel <= {rot_sel[NROT-2:0], rot_sel[NROT-1]};
   end
 

@@ -24,6 +24,9 @@ module jrb_rand_chk
     input logic                                active,
     input mode_e                               cur_mode,
     input logic  [     LEN_W-1:0]              remaining,
+    input logic                                seed_busy,
+    input logic  [           4:0]              seed_step,
+    input logic  [           3:0]              seed_rot,
     input logic  [    CPTR_W-1:0]              cmd_wr,
     input logic  [    CPTR_W-1:0]              cmd_rd,
     input logic  [    CPTR_W-1:0]              gen_ptr,
@@ -105,6 +108,12 @@ module jrb_rand_chk
   a_flush_prefix :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> prefix_ok);
 
+  // SEEDING
+  // The rotation ring must stay in step with the step count: 16, 12, 8, 7.
+  a_seed_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seed_busy |-> seed_rot == 4'(1 << seed_step[1:0]));
+
   // SHOT PROGRESS
   a_pipe_active :
   assert property (@(posedge clk) disable iff (!rst_n) (a_valid || b_valid) |-> active);
@@ -150,6 +159,9 @@ bind jrb_rand_lane jrb_rand_chk #(
     .active    (active),
     .cur_mode  (cur_mode),
     .remaining (remaining),
+    .seed_busy (u_seed.busy),
+    .seed_step (u_seed.step),
+    .seed_rot  (u_seed.rot_sel),
     .cmd_wr    (cmd_wr),
     .cmd_rd    (cmd_rd),
     .gen_ptr   (gen_ptr),
