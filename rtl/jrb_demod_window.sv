@@ -91,13 +91,19 @@ module jrb_demod_window
   end
 
   // COUNTERS AND WINDOW END
+  // A missing beat is counted one cycle late, so that the count does not add its
+  // carry chain to the window decode behind TREADY.
+  logic missing_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       win_end <= 1'b0;
+      missing_q <= 1'b0;
       adc_missing <= '0;
     end else begin
-      win_end <= last;
-      if (missing) adc_missing <= adc_missing + 1'b1;
+      win_end   <= last;
+      missing_q <= missing;
+      if (missing_q) adc_missing <= adc_missing + 1'b1;
     end
   end
 
