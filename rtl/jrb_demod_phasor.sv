@@ -39,7 +39,7 @@ module jrb_demod_phasor
   localparam table_t SIN_TAB = octant_table(1'b0);
   localparam table_t COS_TAB = octant_table(1'b1);
 
-  // TABLE READ
+  // PHASE FIELDS
   logic        [        1:0] quadrant;
   logic        [        7:0] index;
   logic signed [DELTA_W-1:0] delta;
@@ -53,84 +53,128 @@ module jrb_demod_phasor
   logic unused_phase;
   assign unused_phase = ^phase[5:0];
 
-  logic        [TAB_W-1:0] sin_oct;
-  logic        [TAB_W-1:0] cos_oct;
-  logic        [      1:0] quadrant_1;
-  logic signed [RAD_W-1:0] rad_1;
-
-  always_ff @(posedge clk) begin
-    if (phase[29]) begin
-      sin_oct <= COS_TAB[index];
-      cos_oct <= SIN_TAB[index];
-    end else begin
-      sin_oct <= SIN_TAB[index];
-      cos_oct <= COS_TAB[index];
-    end
-    quadrant_1 <= quadrant;
-    rad_1 <= RAD_W'(delta_scaled >>> 16);
-  end
-
-  // QUADRANT
+  // TABLE READ AND QUADRANT
+  // A negative quadrant value is held as its complement and a flag, and the missing
+  // one is added in the next stage, which keeps a carry chain out of the table read.
+  logic        [ TAB_W-1:0] sin_oct;
+  logic        [ TAB_W-1:0] cos_oct;
   logic signed [TRIG_W-1:0] sin_pos;
   logic signed [TRIG_W-1:0] cos_pos;
-  logic signed [TRIG_W-1:0] cos_2;
-  logic signed [TRIG_W-1:0] sin_2;
-  logic signed [ RAD_W-1:0] rad_2;
+  logic signed [TRIG_W-1:0] cos_1;  // cosine, complemented when cos_neg_1
+  logic signed [TRIG_W-1:0] sin_1;
+  logic                     cos_neg_1;
+  logic                     sin_neg_1;
+  logic signed [ RAD_W-1:0] rad_1;
 
+  assign sin_oct = phase[29] ? COS_TAB[index] : SIN_TAB[index];
+  assign cos_oct = phase[29] ? SIN_TAB[index] : COS_TAB[index];
   assign sin_pos = signed'({1'b0, sin_oct});
   assign cos_pos = signed'({1'b0, cos_oct});
 
   always_ff @(posedge clk) begin
-    unique case (quadrant_1)
+    unique case (quadrant)
       2'd0: begin
-        cos_2 <= cos_pos;
-        sin_2 <= sin_pos;
+        cos_1 <= cos_pos;
+        sin_1 <= sin_pos;
       end
       2'd1: begin
-        cos_2 <= -sin_pos;
-        sin_2 <= cos_pos;
+        cos_1 <= ~sin_pos;
+        sin_1 <= cos_pos;
       end
       2'd2: begin
-        cos_2 <= -cos_pos;
-        sin_2 <= -sin_pos;
+        cos_1 <= ~cos_pos;
+        sin_1 <= ~sin_pos;
       end
       default: begin
-        cos_2 <= sin_pos;
-        sin_2 <= -cos_pos;
+        cos_1 <= sin_pos;
+        sin_1 <= ~cos_pos;
       end
     endcase
-    rad_2 <= rad_1;
+    cos_neg_1 <= quadrant == 2'd1 || quadrant == 2'd2;
+    sin_neg_1 <= quadrant[1];
+    rad_1 <= RAD_W'(delta_scaled >>> 16);
   end
 
   // CORRECTION PRODUCTS
   // Each product is formed as two partial products on the halves of the table value,
-  // which are summed with the rounding below.
-  logic signed [ SUM_W-1:0] cos_base_3;
-  logic signed [ SUM_W-1:0] sin_base_3;
-  logic signed [PART_W-1:0] rad_sin_lo_3;
-  logic signed [PART_W-1:0] rad_sin_hi_3;
-  logic signed [PART_W-1:0] rad_cos_lo_3;
-  logic signed [PART_W-1:0] rad_cos_hi_3;
+  // which are summed with the rounding below. The product with a complemented value
+  // lacks one residual, which is passed on as a term of its own.
+  logic signed [ SUM_W-1:0] cos_base_2;
+  logic signed [ SUM_W-1:0] sin_base_2;
+  logic signed [PART_W-1:0] rad_sin_lo_2;
+  logic signed [PART_W-1:0] rad_sin_hi_2;
+  logic signed [PART_W-1:0] rad_cos_lo_2;
+  logic signed [PART_W-1:0] rad_cos_hi_2;
+  logic signed [ RAD_W-1:0] rad_sin_fix_2;
+  logic signed [ RAD_W-1:0] rad_cos_fix_2;
 
   always_ff @(posedge clk) begin
-    cos_base_3   <= (SUM_W'(cos_2) <<< 24) + (SUM_W'(1) <<< (OUT_SHIFT - 1));
-    sin_base_3   <= -(SUM_W'(sin_2) <<< 24) + (SUM_W'(1) <<< (OUT_SHIFT - 1));
-    rad_sin_lo_3 <= PART_W'(rad_2) * PART_W'(signed'({1'b0, sin_2[TRIG_LOW_W-1:0]}));
-    rad_sin_hi_3 <= PART_W'(rad_2) * PART_W'(signed'(sin_2[TRIG_W-1:TRIG_LOW_W]));
-    rad_cos_lo_3 <= PART_W'(rad_2) * PART_W'(signed'({1'b0, cos_2[TRIG_LOW_W-1:0]}));
-    rad_cos_hi_3 <= PART_W'(rad_2) * PART_W'(signed'(cos_2[TRIG_W-1:TRIG_LOW_W]));
+    cos_base_2 <= ((SUM_W'(cos_1) + SUM_W'(cos_neg_1)) <<< 24) + (SUM_W'(1) <<< (OUT_SHIFT - 1));
+    sin_base_2 <= (SUM_W'(1) <<< (OUT_SHIFT - 1)) - ((SUM_W'(sin_1) + SUM_W'(sin_neg_1)) <<< 24);
+    rad_sin_lo_2 <= PART_W'(rad_1) * PART_W'(signed'({1'b0, sin_1[TRIG_LOW_W-1:0]}));
+    rad_sin_hi_2 <= PART_W'(rad_1) * PART_W'(signed'(sin_1[TRIG_W-1:TRIG_LOW_W]));
+    rad_cos_lo_2 <= PART_W'(rad_1) * PART_W'(signed'({1'b0, cos_1[TRIG_LOW_W-1:0]}));
+    rad_cos_hi_2 <= PART_W'(rad_1) * PART_W'(signed'(cos_1[TRIG_W-1:TRIG_LOW_W]));
+    rad_sin_fix_2 <= sin_neg_1 ? rad_1 : '0;
+    rad_cos_fix_2 <= cos_neg_1 ? rad_1 : '0;
   end
 
-  // SUM, ROUND AND CLAMP
-  logic signed [SUM_W-1:0] re_sum;
-  logic signed [SUM_W-1:0] im_sum;
-  logic signed [  OUT_W:0] re_round;
-  logic signed [  OUT_W:0] im_round;
+  // LOW SUM
+  // Only the carry of the bits below OUT_SHIFT reaches the result, so the sum is
+  // added in two parts on consecutive cycles to keep each carry chain short.
+  localparam int unsigned HIGH_W = SUM_W - OUT_SHIFT;  // equals OUT_W + 1
+  localparam int unsigned TERMS = 4;
 
-  assign re_sum   = cos_base_3 - (SUM_W'(rad_sin_hi_3) <<< TRIG_LOW_W) - SUM_W'(rad_sin_lo_3);
-  assign im_sum   = sin_base_3 - (SUM_W'(rad_cos_hi_3) <<< TRIG_LOW_W) - SUM_W'(rad_cos_lo_3);
-  assign re_round = (OUT_W + 1)'(re_sum >>> OUT_SHIFT);
-  assign im_round = (OUT_W + 1)'(im_sum >>> OUT_SHIFT);
+  logic signed [ SUM_W-1:0] re_term    [TERMS];
+  logic signed [ SUM_W-1:0] im_term    [TERMS];
+  logic signed [       2:0] re_carry;
+  logic signed [       2:0] im_carry;
+  logic signed [       2:0] re_carry_3;
+  logic signed [       2:0] im_carry_3;
+  logic signed [HIGH_W-1:0] re_high_3  [TERMS];
+  logic signed [HIGH_W-1:0] im_high_3  [TERMS];
+
+  // the base, then the subtracted terms
+  assign re_term = '{
+          cos_base_2,
+          SUM_W'(rad_sin_hi_2) <<< TRIG_LOW_W,
+          SUM_W'(rad_sin_lo_2),
+          SUM_W'(rad_sin_fix_2)
+      };
+  assign im_term = '{
+          sin_base_2,
+          SUM_W'(rad_cos_hi_2) <<< TRIG_LOW_W,
+          SUM_W'(rad_cos_lo_2),
+          SUM_W'(rad_cos_fix_2)
+      };
+
+  // borrow of -3 to 0 into the high part
+  assign re_carry = 3'(((OUT_SHIFT + 3)'(re_term[0][OUT_SHIFT-1:0])
+      - (OUT_SHIFT + 3)'(re_term[1][OUT_SHIFT-1:0])
+      - (OUT_SHIFT + 3)'(re_term[2][OUT_SHIFT-1:0])
+      - (OUT_SHIFT + 3)'(re_term[3][OUT_SHIFT-1:0])) >>> OUT_SHIFT);
+  assign im_carry = 3'(((OUT_SHIFT + 3)'(im_term[0][OUT_SHIFT-1:0])
+      - (OUT_SHIFT + 3)'(im_term[1][OUT_SHIFT-1:0])
+      - (OUT_SHIFT + 3)'(im_term[2][OUT_SHIFT-1:0])
+      - (OUT_SHIFT + 3)'(im_term[3][OUT_SHIFT-1:0])) >>> OUT_SHIFT);
+
+  always_ff @(posedge clk) begin
+    re_carry_3 <= re_carry;
+    im_carry_3 <= im_carry;
+    for (int t = 0; t < TERMS; t++) begin
+      re_high_3[t] <= re_term[t][SUM_W-1:OUT_SHIFT];
+      im_high_3[t] <= im_term[t][SUM_W-1:OUT_SHIFT];
+    end
+  end
+
+  // HIGH SUM, ROUND AND CLAMP
+  logic signed [OUT_W:0] re_round;
+  logic signed [OUT_W:0] im_round;
+
+  assign re_round = re_high_3[0] - re_high_3[1] - re_high_3[2] - re_high_3[3]
+      + (OUT_W + 1)'(re_carry_3);
+  assign im_round = im_high_3[0] - im_high_3[1] - im_high_3[2] - im_high_3[3]
+      + (OUT_W + 1)'(im_carry_3);
 
   function automatic logic signed [OUT_W-1:0] clamp(logic signed [OUT_W:0] value);
     if (value > OUT_MAX) return OUT_W'(OUT_MAX);
