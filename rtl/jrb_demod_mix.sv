@@ -15,9 +15,10 @@ module jrb_demod_mix
 );
 
   // INPUT REGISTER
-  // Every tone registers its own copy of the beat, but synthesis merges the copies of
-  // all tones and shares the multiplier recoding among the 16 products of a lane.
-  logic signed [SAMPLE_W-1:0] sample[NLANE];
+  // Every tone registers its own copy of the beat, kept apart from the copies of the
+  // other tones. Merged copies would drive the products of all eight tones from one
+  // register and one multiplier recoding.
+  (* keep *) logic signed [SAMPLE_W-1:0] sample[NLANE];
 
   always_ff @(posedge clk) sample <= beat_data;
 
