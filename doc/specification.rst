@@ -656,9 +656,12 @@ The phasor unit takes the top 11 bits of the phase to a sine and a cosine
 table over one octant. Each table has 256 entries of 21 bits, sampled at
 the middle of each 2^-11 turn step, so the second octant reads the same
 tables with the index inverted. The quadrant then swaps and negates the
-pair. A first-order correction with the residual phase (15 bits,
-converted to radians by a constant multiply) is added, and the sum is
-rounded once to 19 bits (scale 2^18) and saturated at ``±(2^18 - 1)``.
+pair in the same stage as the table read, where a negated value is held as
+its complement and the missing one is added later with the correction. A
+first-order correction with the residual phase (15 bits, converted to
+radians by a constant multiply) is added over two stages, the bits below
+the rounding point first and only their carry into the rest, and the sum
+is rounded once to 19 bits (scale 2^18) and saturated at ``±(2^18 - 1)``.
 The largest phasor error is 4.3e-6 of unit magnitude, mostly the
 saturation near ±1 (rounding alone is 2^-19 per component and the
 second-order residual 1.2e-6).
@@ -789,14 +792,18 @@ The unit test ``demod_accuracy`` (``make run-demod_accuracy``) measures a worst 
 The ten cycles from the last window beat to ``iq.valid`` are the input
 register, lane partial products, pair sums, lane sum, weight partial
 products, product sums, rounding, low accumulator half, high accumulator
-half and the output register. An abort in a cycle ``A`` that holds a window
+half and the output register. The rounding stage adds only the low 30 bits
+of the dot product, and the high step bits are added from its signed carry
+alongside the low accumulator half, which takes them a cycle later anyway. An abort in a cycle ``A`` that holds a window
 beat makes ``A`` the last beat, with its samples not integrated.
 
 The accumulator is added in two 20-bit halves, the high half one cycle
 after the low half with the low carry registered, and the high half
 decides saturation. When it clamps, the low half is already taking the
-next beat and selects a sum with the clamped low bits instead. The
-result equals a 40-bit add saturated at every beat.
+next beat, so its sum is taken from the clamped low bits instead. The
+clamp decision is registered and applied to both halves in the next cycle,
+at the adder inputs and at the output. The result equals a 40-bit add
+saturated at every beat.
 
 The combined weights of a window are computed in a loop from beat 0 to
 RO_BEATS - 1, eight beats ahead of the samples, and each weight memory row
