@@ -36,7 +36,8 @@ module jrb_demod_prefetch
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned WSUM_W = WEIGHT_W + ROT_W + 1;
   localparam int unsigned PHASOR_LOW_W = ROT_W / 2;  // unsigned low half of the phasor
-  localparam int unsigned WPART_W = WEIGHT_W + ROT_W - PHASOR_LOW_W + 1;
+  localparam int unsigned WEIGHT_LOW_W = WEIGHT_W / 2;  // unsigned low half of the weight
+  localparam int unsigned WPART_W = WEIGHT_W - WEIGHT_LOW_W + ROT_W - PHASOR_LOW_W + 1;
   localparam int unsigned WSHIFT = WEIGHT_W - 1;
 
   // HOST ACCESS
@@ -276,31 +277,42 @@ module jrb_demod_prefetch
   end
 
   // COMBINED WEIGHT
-  // Each product is formed as two partial products on the halves of the phasor,
+  // Both operands are split in halves, so each product is four partial products,
   // summed with the rounding. Index 0 to 3 are wi x re, wq x im, wi x im and wq x re.
-  logic signed [WEIGHT_W-1:0] weight_op[NQ] [4];
-  logic signed [   ROT_W-1:0] phasor_op[NQ] [4];
-  logic signed [ WPART_W-1:0] wpart_lo [NQ] [4];
-  logic signed [ WPART_W-1:0] wpart_hi [NQ] [4];
-  logic signed [  WSUM_W-1:0] wpart_lo_ext[NQ] [4];
-  logic signed [  WSUM_W-1:0] wpart_hi_ext[NQ] [4];
-  logic signed [  WSUM_W-1:0] comb_re  [NQ];
-  logic signed [  WSUM_W-1:0] comb_im  [NQ];
+  logic signed [             WEIGHT_W-1:0] weight_op[NQ] [4];
+  logic signed [                ROT_W-1:0] phasor_op[NQ] [4];
+  logic signed [           WEIGHT_LOW_W:0] weight_lo[NQ] [4];
+  logic signed [WEIGHT_W-WEIGHT_LOW_W-1:0] weight_hi[NQ] [4];
+  logic signed [           PHASOR_LOW_W:0] phasor_lo[NQ] [4];
+  logic signed [   ROT_W-PHASOR_LOW_W-1:0] phasor_hi[NQ] [4];
+  logic signed [              WPART_W-1:0] wpart_ll [NQ] [4];
+  logic signed [              WPART_W-1:0] wpart_lh [NQ] [4];
+  logic signed [              WPART_W-1:0] wpart_hl [NQ] [4];
+  logic signed [              WPART_W-1:0] wpart_hh [NQ] [4];
+  logic signed [               WSUM_W-1:0] wprod    [NQ] [4];
+  logic signed [               WSUM_W-1:0] comb_re  [NQ];
+  logic signed [               WSUM_W-1:0] comb_im  [NQ];
 
   always_comb begin
     for (int q = 0; q < NQ; q++) begin
       weight_op[q] = '{wi_s[q][4], wq_s[q][4], wi_s[q][4], wq_s[q][4]};
       phasor_op[q] = '{phasor_re[q], phasor_im[q], phasor_im[q], phasor_re[q]};
+      for (int p = 0; p < 4; p++) begin
+        weight_lo[q][p] = {1'b0, weight_op[q][p][WEIGHT_LOW_W-1:0]};
+        weight_hi[q][p] = weight_op[q][p][WEIGHT_W-1:WEIGHT_LOW_W];
+        phasor_lo[q][p] = {1'b0, phasor_op[q][p][PHASOR_LOW_W-1:0]};
+        phasor_hi[q][p] = phasor_op[q][p][ROT_W-1:PHASOR_LOW_W];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int q = 0; q < NQ; q++) begin
       for (int p = 0; p < 4; p++) begin
-        wpart_lo[q][p] <= WPART_W'(weight_op[q][p])
-            * WPART_W'(signed'({1'b0, phasor_op[q][p][PHASOR_LOW_W-1:0]}));
-        wpart_hi[q][p] <= WPART_W'(weight_op[q][p])
-            * WPART_W'(signed'(phasor_op[q][p][ROT_W-1:PHASOR_LOW_W]));
+        wpart_ll[q][p] <= WPART_W'(weight_lo[q][p]) * WPART_W'(phasor_lo[q][p]);
+        wpart_lh[q][p] <= WPART_W'(weight_lo[q][p]) * WPART_W'(phasor_hi[q][p]);
+        wpart_hl[q][p] <= WPART_W'(weight_hi[q][p]) * WPART_W'(phasor_lo[q][p]);
+        wpart_hh[q][p] <= WPART_W'(weight_hi[q][p]) * WPART_W'(phasor_hi[q][p]);
       end
     end
   end
@@ -309,13 +321,12 @@ module jrb_demod_prefetch
   always_comb begin
     for (int q = 0; q < NQ; q++) begin
       for (int p = 0; p < 4; p++) begin
-        wpart_lo_ext[q][p] = WSUM_W'(wpart_lo[q][p]);
-        wpart_hi_ext[q][p] = WSUM_W'(wpart_hi[q][p]) <<< PHASOR_LOW_W;
+        wprod[q][p] = (WSUM_W'(wpart_hh[q][p]) <<< (WEIGHT_LOW_W + PHASOR_LOW_W))
+            + (WSUM_W'(wpart_hl[q][p]) <<< WEIGHT_LOW_W) + (WSUM_W'(wpart_lh[q][p]) <<< PHASOR_LOW_W)
+            + WSUM_W'(wpart_ll[q][p]);
       end
-      comb_re[q] = wpart_hi_ext[q][0] + wpart_lo_ext[q][0] - wpart_hi_ext[q][1] - wpart_lo_ext[q][1]
-          + (WSUM_W'(1) <<< (WSHIFT - 1));
-      comb_im[q] = wpart_hi_ext[q][2] + wpart_lo_ext[q][2] + wpart_hi_ext[q][3] + wpart_lo_ext[q][3]
-          + (WSUM_W'(1) <<< (WSHIFT - 1));
+      comb_re[q] = wprod[q][0] - wprod[q][1] + (WSUM_W'(1) <<< (WSHIFT - 1));
+      comb_im[q] = wprod[q][2] + wprod[q][3] + (WSUM_W'(1) <<< (WSHIFT - 1));
     end
   end
 
