@@ -688,7 +688,7 @@ second-order residual 1.2e-6).
      - 4
      - 32
      - 16 x 19
-     - two 16 x 10
+     - four 8 x 10
    * - first-order correction
      - 2
      - 16
@@ -708,7 +708,7 @@ second-order residual 1.2e-6).
 Each multiply is split on operand halves, the low half unsigned, into
 partial products that the following adder stage sums exactly, because a
 whole product with its final carry chain does not fit one 3.0 ns stage.
-This is 160 multipliers (384 partial products) plus eight constant ones,
+This is 160 multipliers (448 partial products) plus eight constant ones,
 where phasors computed lane by lane need about 240 multipliers and 96
 table reads a cycle.
 
