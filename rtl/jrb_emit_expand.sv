@@ -29,10 +29,11 @@ module jrb_emit_expand
     output logic        wr_valid,
     output logic  [2:0] wr_count,
     output slot_t [3:0] wr_data,
-    input  logic        wr_room
+    input  logic        wr_room,
+
+    output logic busy  // a Clifford or preparation is still on its way to the op queue
 );
 
-  localparam int unsigned IN_PW = $clog2(EMIT_IN_DEPTH);
   localparam logic [13:0] DEC_X180 = {2'd1, 2'd0, OP_X180, 2'd0, OP_NOP, 2'd0};
 
   // decomposition ROM padded to 32 entries so that every 5-bit read is defined
@@ -45,16 +46,9 @@ module jrb_emit_expand
   localparam logic [31:0][13:0] DEC_ROM = padded_dec();
 
   // INPUT BUFFER
-  cliff_t                in_mem          [EMIT_IN_DEPTH];
-  logic   [     IN_PW:0] in_wr;
-  logic   [     IN_PW:0] in_rd;
-  logic   [     IN_PW:0] in_count;
+  logic                  in_head_valid;
   cliff_t                in_head;
   logic                  in_pop;
-  logic   [     IN_PW:0] keep_count;
-  logic                  keep_incoming;
-  logic   [     IN_PW:0] freed;
-  logic   [     IN_PW:0] owed;
 
   // STAGES
   logic                  decode_valid;
@@ -81,9 +75,6 @@ module jrb_emit_expand
   logic   [         1:0] pending_next;
   logic                  keep_pending;
 
-  assign in_count = in_wr - in_rd;
-  assign in_head  = in_mem[in_rd[IN_PW-1:0]];
-
   // LANE STEP
   always_comb begin
     take_cliff = 1'b0;
@@ -92,7 +83,7 @@ module jrb_emit_expand
     skip = 1'b0;
     if (desc_valid && !flush) begin
       if (desc_rb) begin
-        if (in_count != '0) begin
+        if (in_head_valid) begin
           if (in_head.shot_id == desc_id) take_cliff = decode_accept;
           else drop_head = 1'b1;
         end
@@ -107,52 +98,19 @@ module jrb_emit_expand
   assign in_pop  = take_cliff || drop_head;
   assign advance = (take_cliff && in_head.last) || take_prep || skip;
 
-  // FLUSH OF THE INPUT BUFFER
-  // Entries of the kept shot come first in the buffer, so keeping a leading run is enough.
-  always_comb begin
-    logic run;
-    run = keep;
-    keep_count = '0;
-    for (int k = 0; k < EMIT_IN_DEPTH; k++) begin
-      run = run && ((IN_PW + 1)'(k) < in_count)
-          && (in_mem[IN_PW'(in_rd+(IN_PW+1)'(k))].shot_id == keep_id);
-      if (run) keep_count = (IN_PW + 1)'(k + 1);
-    end
-  end
-
-  assign keep_incoming = in_valid && keep && (in_data.shot_id == keep_id)
-      && (keep_count == in_count);
-
-  always_comb begin
-    if (flush)
-      freed = (IN_PW + 1)'(in_count - keep_count) + (IN_PW + 1)'(in_valid && !keep_incoming);
-    else freed = (IN_PW + 1)'(in_pop);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_wr <= '0;
-      in_rd <= '0;
-      owed  <= '0;
-    end else begin
-      if (flush) begin
-        in_wr <= in_rd + keep_count + (IN_PW + 1)'(keep_incoming);
-      end else begin
-        in_wr <= in_wr + (IN_PW + 1)'(in_valid);
-        in_rd <= in_rd + (IN_PW + 1)'(in_pop);
-      end
-      owed <= owed + freed - (IN_PW + 1)'(owed != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      if (!flush) in_mem[in_wr[IN_PW-1:0]] <= in_data;
-      else if (keep_incoming) in_mem[IN_PW'(in_rd+keep_count)] <= in_data;
-    end
-  end
-
-  assign credit = owed != '0;
+  jrb_emit_inbuf u_inbuf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (in_valid),
+      .in_data   (in_data),
+      .credit    (credit),
+      .head_valid(in_head_valid),
+      .head      (in_head),
+      .pop       (in_pop),
+      .flush     (flush),
+      .keep      (keep),
+      .keep_id   (keep_id)
+  );
 
   // DECODE STAGE
   assign write_fire = write_valid && wr_room && !flush;
@@ -219,6 +177,7 @@ module jrb_emit_expand
   );
 
   assign wr_valid = write_fire;
+  assign busy = decode_valid || write_valid;
 
   // The pending virtual Z belongs to the shot that the write stage is filling in. It
   // survives a flush only while that shot is the kept one.
