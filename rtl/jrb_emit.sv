@@ -9,6 +9,7 @@ module jrb_emit
 
     jrb_shot_if.dst shot,
     jrb_cliff_if.dst cliff,
+    jrb_cliff_if.dst cliff_pair,
     jrb_flush_if.dst flush,
     jrb_res_if.emit res,
     jrb_meas_if.emit meas,
@@ -38,9 +39,11 @@ module jrb_emit
     logic                  reset_en;
     logic [6:0]            res_beats;
     logic                  rb;         // lanes take Cliffords
+    logic                  pair;       // pairs expand two-qubit Cliffords
     logic [NQ-1:0]         lane_en;
     logic [NQ-1:0]         prep;       // X180 preparation of each lane
     logic [13:0]           gate;
+    logic [CIDX_W-1:0]     pair_gate;  // interleaved two-qubit index
     logic [NQ-1:0]         phys_en;
     logic [NQ-1:0][QW-1:0] sel;        // lane of each physical slot
   } desc_t;
@@ -53,6 +56,7 @@ module jrb_emit
     d.reset_en = s.reset_en;
     d.res_beats = s.res_beats;
     d.rb = (s.tag.mode == MODE_RB1) || (s.tag.mode == MODE_RB2);
+    d.pair = s.tag.mode == MODE_RB2;
     pair_mode = (s.tag.mode == MODE_RB2) || (s.tag.mode == MODE_ASSIGN2);
     for (int l = 0; l < NQ; l++) begin
       d.lane_en[l] = pair_mode ? s.tag.mask[l/2] : s.tag.mask[l];
@@ -64,7 +68,10 @@ module jrb_emit
         d.sel[s.tag.qmap[l]] = QW'(l);
       end
     end
-    if (s.ilv_en && (s.ilv_idx < CIDX_W'(NC1))) d.gate = DEC_ROM[s.ilv_idx[C1_W-1:0]];
+    if (s.ilv_en && (s.tag.mode == MODE_RB1) && (s.ilv_idx < CIDX_W'(NC1))) begin
+      d.gate = DEC_ROM[s.ilv_idx[C1_W-1:0]];
+    end
+    if (s.ilv_en && d.pair) d.pair_gate = s.ilv_idx;
     return d;
   endfunction
 
@@ -85,6 +92,12 @@ module jrb_emit
   // LANES
   logic  [NQ-1:0][1:0] lane_ptr;
   logic  [NQ-1:0]      lane_advance;
+  logic  [NQ-1:0]      lane_pair;     // the descriptor at the lane pointer belongs to the pair
+  logic  [NQ-1:0]      single_advance;
+  logic  [NQ-1:0]      single_busy;
+  logic  [NQ-1:0]      single_wr_valid;
+  logic  [NQ-1:0][2:0] single_wr_count;
+  slot_t [NQ-1:0][3:0] single_wr_data;
   logic  [NQ-1:0]      lane_keep;
   logic  [NQ-1:0]      opq_wr_valid;
   logic  [NQ-1:0][2:0] opq_wr_count;
@@ -97,6 +110,14 @@ module jrb_emit
   logic  [NQ-1:0]      lane_head_valid;
   logic  [NQ-1:0]      lane_pop;
   logic                queues_ok;
+
+  // PAIRS
+  logic  [NPAIR-1:0]           pair_desc_valid;
+  logic  [NPAIR-1:0]           pair_advance;
+  logic  [NPAIR-1:0]           pair_busy;
+  logic  [NPAIR-1:0][1:0]      pair_wr_valid;
+  logic  [NPAIR-1:0][1:0][2:0] pair_wr_count;
+  slot_t [NPAIR-1:0][1:0][3:0] pair_wr_data;
 
   // TIMELINE
   logic                start_allowed;
@@ -191,6 +212,7 @@ module jrb_emit
     logic slot;
     assign slot = lane_ptr[l][0];
     assign lane_keep[l] = playing && desc[head_slot].lane_en[l];
+    assign lane_pair[l] = desc[slot].pair && desc[slot].lane_en[l];
     assign opq_truncate[l] = flush.flush && lane_keep[l];
     assign opq_clear[l] = flush.flush && !lane_keep[l];
 
@@ -200,21 +222,29 @@ module jrb_emit
         .in_valid  (cliff.valid[l]),
         .in_data   (cliff.data[l]),
         .credit    (cliff.credit[l]),
-        .desc_valid(lane_ptr[l] != desc_wr),
+        .desc_valid((lane_ptr[l] != desc_wr) && !lane_pair[l] && !pair_busy[l/2]),
         .desc_id   (desc[slot].tag.shot_id),
         .desc_rb   (desc[slot].rb && desc[slot].lane_en[l]),
         .desc_prep (!desc[slot].rb && desc[slot].lane_en[l]),
         .desc_x180 (desc[slot].prep[l]),
         .desc_gate (desc[slot].gate),
-        .advance   (lane_advance[l]),
+        .advance   (single_advance[l]),
         .flush     (flush.flush),
         .keep      (lane_keep[l]),
         .keep_id   (desc[head_slot].tag.shot_id),
-        .wr_valid  (opq_wr_valid[l]),
-        .wr_count  (opq_wr_count[l]),
-        .wr_data   (opq_wr_data[l]),
-        .wr_room   (opq_wr_room[l])
+        .wr_valid  (single_wr_valid[l]),
+        .wr_count  (single_wr_count[l]),
+        .wr_data   (single_wr_data[l]),
+        .wr_room   (opq_wr_room[l]),
+        .busy      (single_busy[l])
     );
+
+    // The pair and the lane's own expander never fill the queue at the same time.
+    assign lane_advance[l] = single_advance[l] || pair_advance[l/2];
+    assign opq_wr_valid[l] = single_wr_valid[l] || pair_wr_valid[l/2][l%2];
+    assign opq_wr_count[l] = pair_wr_valid[l/2][l%2] ? pair_wr_count[l/2][l%2]
+        : single_wr_count[l];
+    assign opq_wr_data[l] = pair_wr_valid[l/2][l%2] ? pair_wr_data[l/2][l%2] : single_wr_data[l];
 
     jrb_emit_opq u_opq (
         .clk       (clk),
@@ -230,6 +260,44 @@ module jrb_emit
         .truncate  (opq_truncate[l]),
         .clear     (opq_clear[l])
     );
+  end
+
+  // PAIR EXPANSION
+  // A pair fills an RB2 shot once both of its lanes point at it and their own expanders
+  // have drained, so every queue takes its shots in order.
+  for (genvar p = 0; p < NQ; p++) begin : g_pair
+    if (p < NPAIR) begin : g_used
+      logic slot;
+      assign slot = lane_ptr[2*p][0];
+      assign pair_desc_valid[p] = (lane_ptr[2*p] != desc_wr) && (lane_ptr[2*p] == lane_ptr[2*p+1])
+          && lane_pair[2*p] && !single_busy[2*p] && !single_busy[2*p+1];
+
+      jrb_emit_pair u_pair (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .in_valid  (cliff_pair.valid[p]),
+          .in_data   (cliff_pair.data[p]),
+          .credit    (cliff_pair.credit[p]),
+          .desc_valid(pair_desc_valid[p]),
+          .desc_id   (desc[slot].tag.shot_id),
+          .desc_gate (desc[slot].pair_gate),
+          .desc_phys ({desc[slot].tag.qmap[2*p+1], desc[slot].tag.qmap[2*p]}),
+          .advance   (pair_advance[p]),
+          .flush     (flush.flush),
+          .keep      (lane_keep[2*p]),
+          .keep_id   (desc[head_slot].tag.shot_id),
+          .wr_valid  (pair_wr_valid[p]),
+          .wr_count  (pair_wr_count[p]),
+          .wr_data   (pair_wr_data[p]),
+          .wr_room   (opq_wr_room[2*p+1:2*p]),
+          .busy      (pair_busy[p])
+      );
+    end else begin : g_idle
+      logic unused_channel;
+
+      assign cliff_pair.credit[p] = 1'b0;
+      assign unused_channel = ^{cliff_pair.valid[p], cliff_pair.data[p]};
+    end
   end
 
   // SHOT START

@@ -1,5 +1,7 @@
 rtl/jrb_pkg.sv
 rtl/jrb_cliff1_tables_pkg.sv
+rtl/jrb_cliff2_tables_pkg.sv
+rtl/jrb_cliff2_pkg.sv
 rtl/jrb_job_if.sv
 rtl/jrb_rcmd_if.sv
 rtl/jrb_flush_if.sv
@@ -29,8 +31,17 @@ rtl/jrb_rand_lane.sv
 rtl/jrb_rand.sv
 rtl/jrb_cliff1_group.sv
 rtl/jrb_cliff1.sv
+rtl/jrb_cliff2_to_tab.sv
+rtl/jrb_cliff2_to_idx.sv
+rtl/jrb_cliff2_mul.sv
+rtl/jrb_cliff2_inv.sv
+rtl/jrb_cliff2_lane.sv
+rtl/jrb_cliff2.sv
+rtl/jrb_emit_inbuf.sv
 rtl/jrb_emit_fold.sv
 rtl/jrb_emit_expand.sv
+rtl/jrb_emit_pair_lane.sv
+rtl/jrb_emit_pair.sv
 rtl/jrb_emit_opq.sv
 rtl/jrb_emit_holdoff.sv
 rtl/jrb_emit_timeline.sv

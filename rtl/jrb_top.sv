@@ -52,7 +52,10 @@ module jrb_top
   jrb_rcmd_if rcmd_bus ();
   jrb_flush_if flush_bus ();
   jrb_idx_if idx_bus ();
+  jrb_idx_if idx1_bus ();
+  jrb_idx_if idx2_bus ();
   jrb_cliff_if cliff_bus ();
+  jrb_cliff_if cliff2_bus ();
   jrb_shot_if shot_bus ();
   jrb_res_if res_bus ();
   jrb_rec_if rec_bus ();
@@ -116,12 +119,34 @@ module jrb_top
       .idx  (idx_bus.src)
   );
 
+  // INDEX SPLIT
+  // Each algebra sees only the indices of its own mode, and the lane's ready comes from the
+  // algebra that the index belongs to.
+  for (genvar g = 0; g < NQ; g++) begin : g_idx
+    logic pair_index;
+
+    assign pair_index = idx_bus.data[g].mode == MODE_RB2;
+    assign idx1_bus.valid[g] = idx_bus.valid[g] && !pair_index;
+    assign idx1_bus.data[g] = idx_bus.data[g];
+    assign idx2_bus.valid[g] = idx_bus.valid[g] && pair_index;
+    assign idx2_bus.data[g] = idx_bus.data[g];
+    assign idx_bus.ready[g] = pair_index ? idx2_bus.ready[g] : idx1_bus.ready[g];
+  end
+
   jrb_cliff1 u_cliff1 (
       .clk  (clk),
       .rst_n(rst_n),
       .flush(flush_bus.dst),
-      .idx  (idx_bus.dst),
+      .idx  (idx1_bus.dst),
       .cliff(cliff_bus.src)
+  );
+
+  jrb_cliff2 u_cliff2 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(flush_bus.dst),
+      .idx  (idx2_bus.dst),
+      .cliff(cliff2_bus.src)
   );
 
   jrb_emit u_emit (
@@ -130,6 +155,7 @@ module jrb_top
       .cfg              (cfg),
       .shot             (shot_bus.dst),
       .cliff            (cliff_bus.dst),
+      .cliff_pair       (cliff2_bus.dst),
       .flush            (flush_bus.dst),
       .res              (res_bus.emit),
       .meas             (meas_bus.emit),

@@ -9,6 +9,7 @@ SYNTH_UNITS := \
   u_ctrl:jrb_ctrl \
   u_rand:jrb_rand \
   u_cliff1:jrb_cliff1 \
+  u_cliff2:jrb_cliff2 \
   u_emit:jrb_emit \
   u_demod:jrb_demod \
   u_disc:jrb_disc \
