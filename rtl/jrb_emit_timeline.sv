@@ -80,6 +80,7 @@ module jrb_emit_timeline
   // LANE TIMING
   logic   [        NQ-1:0][DUR_W-1:0] remain;
   logic   [        NQ-1:0]            lane_free;
+  logic   [        NQ-1:0]            lane_cz;  // free with a CZ at the head of the queue
   logic   [        NQ-1:0]            lane_issue;
   logic   [        NQ-1:0]            lane_done;
   logic   [        NQ-1:0]            lane_starve;
@@ -121,11 +122,17 @@ module jrb_emit_timeline
   assign build = start || ((phase == PH_PLAY) && out_free);
 
   // LANE STEP
+  // A CZ issues only together with the CZ at the head of the pair's other lane. Waiting for
+  // it is not a late op.
   always_comb begin
     for (int l = 0; l < NQ; l++) begin
       lane_free[l] = remain[l] == '0;
+      lane_cz[l] = head_lane_en[l] && lane_free[l] && lane_head_valid[l]
+          && (lane_head[l].op == OP_CZ);
+    end
+    for (int l = 0; l < NQ; l++) begin
       lane_issue[l] = head_lane_en[l] && lane_free[l] && lane_head_valid[l]
-          && (lane_head[l].op != OP_MEAS);
+          && (lane_head[l].op != OP_MEAS) && ((lane_head[l].op != OP_CZ) || lane_cz[l^1]);
       lane_done[l] = !head_lane_en[l] || (lane_free[l] && lane_head_valid[l]
           && (lane_head[l].op == OP_MEAS));
       lane_starve[l] = head_lane_en[l] && lane_free[l] && !lane_head_valid[l];
