@@ -15,7 +15,6 @@ module jrb_emit_chk
     // SHOTS AND ABORT
     input logic                 shot_valid,
     input logic                 shot_ready,
-    input mode_e                shot_mode,
     input logic                 started,
     input logic                 idle,
     input logic                 abort,
@@ -76,9 +75,13 @@ module jrb_emit_chk
 
   for (genvar q = 0; q < NQ; q++) begin : g_slot
     a_op_code :
-    assert property (tvalid |-> beat[q].op inside {OP_NOP, OP_X90, OP_Y90, OP_X180, OP_MEAS});
+    assert property (tvalid |-> beat[q].op inside {OP_NOP, OP_X90, OP_Y90, OP_X180, OP_CZ, OP_MEAS});
     a_partner_zero :
-    assert property (tvalid |-> beat[q].partner == '0);
+    assert property (tvalid && (beat[q].op != OP_CZ) |-> beat[q].partner == '0);
+    a_cz_paired :
+    assert property (tvalid && (beat[q].op == OP_CZ) |->
+        (beat[q].partner != QW'(q)) && (beat[beat[q].partner].op == OP_CZ)
+        && (beat[beat[q].partner].partner == QW'(q)) && (beat[q].vz == 2'd0));
     a_meas_only_last :
     assert property (tvalid && (beat[q].op == OP_MEAS) |-> tlast);
   end
@@ -92,8 +95,6 @@ module jrb_emit_chk
   assert property (idle |-> !tvalid && !in_packet);
   a_desc_bound :
   assert property (3'(desc_count) + 3'(readout_pending) <= 3'd2);
-  a_no_rb2 :
-  assert property (shot_valid && shot_ready |-> shot_mode != MODE_RB2);
 
   // ABORT
   a_flush_follows :
@@ -147,7 +148,6 @@ bind jrb_emit jrb_emit_chk u_emit_chk (
     .tlast(m_axis_awg_tlast),
     .shot_valid(shot.valid),
     .shot_ready(shot.ready),
-    .shot_mode(shot.shot.tag.mode),
     .started(shot.started),
     .idle(shot.idle),
     .abort(flush.abort),
@@ -169,14 +169,14 @@ bind jrb_emit jrb_emit_chk u_emit_chk (
     .cliff_valid(cliff.valid),
     .cliff_data(cliff.data),
     .in_count({
-      g_lane[7].u_expand.in_count,
-      g_lane[6].u_expand.in_count,
-      g_lane[5].u_expand.in_count,
-      g_lane[4].u_expand.in_count,
-      g_lane[3].u_expand.in_count,
-      g_lane[2].u_expand.in_count,
-      g_lane[1].u_expand.in_count,
-      g_lane[0].u_expand.in_count
+      g_lane[7].u_expand.u_inbuf.count,
+      g_lane[6].u_expand.u_inbuf.count,
+      g_lane[5].u_expand.u_inbuf.count,
+      g_lane[4].u_expand.u_inbuf.count,
+      g_lane[3].u_expand.u_inbuf.count,
+      g_lane[2].u_expand.u_inbuf.count,
+      g_lane[1].u_expand.u_inbuf.count,
+      g_lane[0].u_expand.u_inbuf.count
     }),
     .opq_wr_valid(opq_wr_valid),
     .opq_wr_room(opq_wr_room),
