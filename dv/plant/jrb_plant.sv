@@ -94,6 +94,7 @@ module jrb_plant
   int misread_readouts;  // valid readouts whose discriminated state differs from the qubit's
   int unweighted_readouts;  // valid readouts decided without known weights
   logic [7:0] win_true_states;
+  int cz_count[8][8];  // CZs applied, by the lower and the higher qubit
   bit meas_early;  // MEAS beat already applied while presented, RO_DELAY 0 only
   int meas_early_result;
 
@@ -144,6 +145,7 @@ module jrb_plant
     abort_seen_cycle = -1;
     register_defaults();
     foreach (weight_known[q, n]) weight_known[q][n] = 0;
+    foreach (cz_count[a, b]) cz_count[a][b] = 0;
     capture_beats  = 0;
     capture_window = -1;
     if (!jrb_plant_selftest()) begin
@@ -300,6 +302,24 @@ module jrb_plant
     return 0;
   endfunction
 
+  // A CZ is one gate of two slots, each of which must name the other.
+  function automatic void check_cz(input logic [63:0] data);
+    for (int q = 0; q < 8; q++) begin
+      int partner;
+      if (data[8*q+:3] != 3'd4) continue;
+      partner = int'(data[8*q+5+:3]);
+      if (partner == q || data[8*partner+:3] != 3'd4 || data[8*partner+5+:3] != 3'(q)) begin
+        $error("plant: cycle %0d: CZ on qubit %0d names qubit %0d, whose slot is %02h", cycle, q,
+               partner, data[8*partner+:8]);
+        errors++;
+      end else if (q < partner) cz_count[q][partner]++;
+    end
+  endfunction
+
+  function automatic int cz_total(input int a, input int b);
+    return a < b ? cz_count[a][b] : cz_count[b][a];
+  endfunction
+
   function automatic int apply_beat();
     if (awg_tuser && cycle - last_end >= relax_cycles) jrb_plant_ground();
     return jrb_plant_beat(awg_tdata[31:0], awg_tdata[63:32]);
@@ -348,6 +368,7 @@ module jrb_plant
       snoop();
       if (win_open && cycle >= win_first) window_step();
       if (awg_tvalid && awg_tready) begin
+        check_cz(awg_tdata);
         if (meas_early) result = meas_early_result;
         else result = apply_beat();
         meas_early = 0;

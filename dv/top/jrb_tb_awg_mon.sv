@@ -12,6 +12,11 @@ module jrb_tb_awg_mon (
   int              ready_percent = 100;
   bit              hold_low;
   int              last_hold;  // cycles to hold the next TLAST beat
+  int              cz_hold_max;  // longest hold of a beat that starts a CZ, 0 for none
+  int              cz_hold_left;
+  bit              cz_armed;  // the beat presented next has not been held yet
+  int              cz_inside;  // beats to a second hold while the CZ runs
+  int              cz_holds;
   longint unsigned packet                                           [$];
   int              packets;
   int              shot_packets;
@@ -28,7 +33,17 @@ module jrb_tb_awg_mon (
     longest_packet = 0;
     hold_low = 0;
     last_hold = 0;
+    cz_hold_max = 0;
+    cz_hold_left = 0;
+    cz_armed = 1;
+    cz_inside = 0;
+    cz_holds = 0;
   end
+
+  function automatic bit starts_cz(input logic [63:0] data);
+    for (int q = 0; q < 8; q++) if (data[8*q+:3] == 3'd4) return 1;
+    return 0;
+  endfunction
 
   // STALLS
   always @(negedge clk) begin
@@ -36,6 +51,15 @@ module jrb_tb_awg_mon (
     if (last_hold > 0 && tvalid && tlast) begin
       tready = 0;
       last_hold--;
+    end
+    if (cz_hold_max > 0 && cz_armed && tvalid && (starts_cz(tdata) || cz_inside == 1)) begin
+      cz_hold_left = $urandom_range(1, cz_hold_max);
+      cz_armed = 0;
+      cz_holds++;
+    end
+    if (cz_hold_left > 0) begin
+      tready = 0;
+      cz_hold_left--;
     end
   end
 
@@ -46,6 +70,9 @@ module jrb_tb_awg_mon (
     end else begin
       if (tvalid && !tready) stall_cycles++;
       if (tvalid && tready) begin
+        cz_armed = 1;
+        if (cz_hold_max > 0 && starts_cz(tdata)) cz_inside = $urandom_range(2, 15);
+        else if (cz_inside > 0) cz_inside--;
         packet.push_back(tdata);
         if (tlast) begin
           packets++;

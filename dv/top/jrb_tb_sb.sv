@@ -45,6 +45,10 @@ module jrb_tb_sb
   int beat_index;
   int beat_count;
   int product[8];
+  int pair_product[4];
+  int pair_single[2][24];  // C(i) on the first or second qubit of a pair
+  int pair_cz;
+  bit pair_ready;
   logic [7:0] shot_qubits;
   bit shot_invalid;
   logic [7:0] shot_states;
@@ -106,6 +110,7 @@ module jrb_tb_sb
     in_packet = 0;
     stalled = 0;
     verbose = 0;
+    pair_ready = 0;
     cal.dur_x90 = 8;
     cal.dur_x180 = 8;
     cal.dur_cz = 16;
@@ -344,6 +349,83 @@ module jrb_tb_sb
     return qubits;
   endfunction
 
+  // TWO-QUBIT PRODUCT OF OBSERVED SLOTS
+  // Each pair folds its played slots into a two-qubit index, so a shot ends on index 0 only
+  // when the sequence and its recovery cancel exactly.
+  function automatic int pack_single(input int qubit, input int index);
+    int one;
+    int column[4];
+    int signs;
+    one = jrb_c1_to_tab(index);
+    column = '{1, 2, 4, 8};
+    column[2*qubit] = (one & 3) << (2 * qubit);
+    column[2*qubit+1] = ((one >> 3) & 3) << (2 * qubit);
+    signs = (((one >> 2) & 1) | (((one >> 5) & 1) << 1)) << (2 * qubit);
+    return column[0] | column[1] << 4 | column[2] << 8 | column[3] << 12 | signs << 16;
+  endfunction
+
+  function automatic void pair_tables();
+    if (pair_ready) return;
+    for (int qubit = 0; qubit < 2; qubit++)
+      for (int i = 0; i < 24; i++) pair_single[qubit][i] = jrb_c2_from_tab(pack_single(qubit, i));
+
+    // X1 to X1 Z2, X2 to Z1 X2
+    pair_cz = jrb_c2_from_tab(9 | 2 << 4 | 6 << 8 | 8 << 12);
+    if (pair_single[0][0] != 0 || pair_single[1][0] != 0 || pair_cz < 0)
+      fail("two-qubit tables of the native ops do not convert");
+    pair_ready = 1;
+  endfunction
+
+  function automatic int pair_qubit(input int pair, input int which);
+    return int'((current.desc.qmap >> (3 * (2 * pair + which))) & 7);
+  endfunction
+
+  function automatic void fold_pairs(input logic [63:0] data);
+    for (int p = 0; p < 4; p++) begin
+      int qubit[2];
+      logic [7:0] slot[2];
+      if (!current.desc.mask[p]) continue;
+      qubit[0] = pair_qubit(p, 0);
+      qubit[1] = pair_qubit(p, 1);
+      slot[0] = data[8*qubit[0]+:8];
+      slot[1] = data[8*qubit[1]+:8];
+      if (slot[0] == 0 && slot[1] == 0) continue;
+      for (int i = 0; i < 2; i++) begin
+        if (slot[i][4:3] != 0)
+          pair_product[p] = jrb_c2_mul(pair_single[i][slot[i][4:3]], pair_product[p]);
+        if (slot[i][2:0] != 3'd4 && slot[i][7:5] != 0)
+          fail($sformatf(
+               "shot %0d beat %0d: qubit %0d plays op %0d with partner %0d",
+               shots_seen,
+               beat_index,
+               qubit[i],
+               slot[i][2:0],
+               slot[i][7:5]
+               ));
+      end
+      if (slot[0][2:0] == 3'd4 || slot[1][2:0] == 3'd4) begin
+        if (slot[0][2:0] != 3'd4 || slot[1][2:0] != 3'd4 || slot[0][7:5] != 3'(qubit[1]) ||
+            slot[1][7:5] != 3'(qubit[0]))
+          fail($sformatf(
+               "shot %0d beat %0d: pair %0d (%0d, %0d) slots %02h %02h are no CZ of the pair",
+               shots_seen,
+               beat_index,
+               p,
+               qubit[0],
+               qubit[1],
+               slot[0],
+               slot[1]
+               ));
+        pair_product[p] = jrb_c2_mul(pair_cz, pair_product[p]);
+      end else
+        for (int i = 0; i < 2; i++)
+        if (slot[i][2:0] != 0 && slot[i][2:0] != 3'd5)
+          pair_product[p] = jrb_c2_mul(
+              pair_single[i][native_index(int'(slot[i][2:0]))], pair_product[p]
+          );
+    end
+  endfunction
+
   // SHOT START
   function automatic void shot_start();
     longint earliest;
@@ -411,6 +493,8 @@ module jrb_tb_sb
     shot_start_cycle = cycle;
     shots_seen++;
     for (int q = 0; q < 8; q++) product[q] = 0;
+    for (int p = 0; p < 4; p++) pair_product[p] = 0;
+    if (current.desc.mode == 1) pair_tables();
     if (verbose)
       $display(
           "[%0d] shot %0d job %0d seq %0d len_idx %0d shot %0d, %0d beats",
@@ -461,6 +545,7 @@ module jrb_tb_sb
            awg_tlast
            ));
     fold_beat(awg_tdata);
+    if (current.desc.mode == 1) fold_pairs(awg_tdata);
     beat_index++;
     if (awg_tlast) begin
       if (beat_index != beat_count)
@@ -474,6 +559,15 @@ module jrb_tb_sb
                shots_seen,
                q,
                product[q]
+               ));
+      if (current.desc.mode == 1)
+        for (int p = 0; p < 4; p++)
+        if (current.desc.mask[p] && pair_product[p] != 0)
+          fail($sformatf(
+               "shot %0d pair %0d: played beats compose to two-qubit C(%0d), not identity",
+               shots_seen,
+               p,
+               pair_product[p]
                ));
       state = SHOT_READOUT;
     end
@@ -493,7 +587,7 @@ module jrb_tb_sb
     if (!ro_invalid) begin
       shots_valid++;
       if (ro_states == 0) shots_survived_all++;
-      if (expect_survival && current.desc.mode == 0 && ro_states != 0)
+      if (expect_survival && current.desc.mode <= 1 && ro_states != 0)
         fail($sformatf("noise-free RB shot %0d read %08b, expected ground", shots_seen, ro_states));
     end
     jrb_shot_result(current.model, int'(ro_invalid), int'(ro_states));

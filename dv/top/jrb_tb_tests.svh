@@ -565,6 +565,14 @@ task automatic run_test(input string name);
   case (name)
     "top_rb1_e2e": test_rb1_e2e();
     "top_rb1_noise": test_rb1_noise();
+    "top_rb2_e2e": test_rb2_e2e();
+    "top_rb2_cross": test_rb2_cross();
+    "top_rb2_ilv_identity": test_rb2_ilv_identity();
+    "top_rb2_ilv_cz": test_rb2_ilv_cz();
+    "top_rb2_rejection_boundary": test_rb2_rejection_boundary();
+    "top_rb2_backpressure": test_rb2_backpressure();
+    "top_rb2_active_reset": test_rb2_active_reset();
+    "top_rb2_noise_free": test_rb2_noise_free();
     "top_slverr": test_slverr();
     "top_len_edges": test_len_edges();
     "top_ilv_identity": test_ilv_identity();

@@ -16,6 +16,16 @@ $(foreach t,$(TOP_TESTS),$(eval $(t)_DUT := jrb_top))
 $(foreach t,$(TOP_TESTS),$(eval $(t)_SEED := 1))
 $(foreach t,$(TOP_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t)))
 
+# two-qubit RB
+RB2_TESTS := top_rb2_e2e top_rb2_cross top_rb2_ilv_identity top_rb2_ilv_cz \
+  top_rb2_rejection_boundary top_rb2_backpressure top_rb2_active_reset top_rb2_noise_free
+
+TESTS += $(RB2_TESTS)
+$(foreach t,$(RB2_TESTS),$(eval $(t)_TOP := tb))
+$(foreach t,$(RB2_TESTS),$(eval $(t)_DUT := jrb_top))
+$(foreach t,$(RB2_TESTS),$(eval $(t)_SEED := 1))
+$(foreach t,$(RB2_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t) +WATCHDOG=2000000))
+
 # dumps read by the scripts in dv/analysis
 top_weights_window_ARGS += +DEMOD_DUMP=$(BUILD)/test/top_weights_window.demod
 top_rb1_decay_ARGS += +RECORD_DUMP=$(BUILD)/test/top_rb1_decay.records +WATCHDOG=2500000
