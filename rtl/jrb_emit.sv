@@ -76,60 +76,60 @@ module jrb_emit
   endfunction
 
   // DESCRIPTORS
-  desc_t               desc            [NDESC];
-  logic  [   1:0]      desc_rd;
-  logic  [   1:0]      desc_wr;
-  logic  [   1:0]      desc_count;
-  logic  [   1:0]      desc_wr_flush;
-  logic                head_slot;
-  logic                head_valid;
-  logic                accept;
-  logic                start_ready;
-  logic  [   1:0]      abort_wait;
-  logic                abort_hold;
-  logic                abort_block;
+  desc_t                  desc            [NDESC];
+  logic  [      1:0]      desc_rd;
+  logic  [      1:0]      desc_wr;
+  logic  [      1:0]      desc_count;
+  logic  [      1:0]      desc_wr_flush;
+  logic                   head_slot;
+  logic                   head_valid;
+  logic                   accept;
+  logic                   start_ready;
+  logic  [      1:0]      abort_wait;
+  logic                   abort_hold;
+  logic                   abort_block;
 
   // LANES
-  logic  [NQ-1:0][1:0] lane_ptr;
-  logic  [NQ-1:0]      lane_advance;
-  logic  [NQ-1:0]      lane_pair;     // the descriptor at the lane pointer belongs to the pair
-  logic  [NQ-1:0]      single_advance;
-  logic  [NQ-1:0]      single_busy;
-  logic  [NQ-1:0]      single_wr_valid;
-  logic  [NQ-1:0][2:0] single_wr_count;
-  slot_t [NQ-1:0][3:0] single_wr_data;
-  logic  [NQ-1:0]      lane_keep;
-  logic  [NQ-1:0]      opq_wr_valid;
-  logic  [NQ-1:0][2:0] opq_wr_count;
-  slot_t [NQ-1:0][3:0] opq_wr_data;
-  logic  [NQ-1:0]      opq_wr_room;
-  logic  [NQ-1:0]      opq_start_ok;
-  logic  [NQ-1:0]      opq_truncate;
-  logic  [NQ-1:0]      opq_clear;
-  slot_t [NQ-1:0]      lane_head;
-  logic  [NQ-1:0]      lane_head_valid;
-  logic  [NQ-1:0]      lane_pop;
-  logic                queues_ok;
+  logic  [   NQ-1:0][1:0] lane_ptr;
+  logic  [   NQ-1:0]      lane_advance;
+  logic  [   NQ-1:0]      lane_pair;
+  logic  [   NQ-1:0]      single_advance;
+  logic  [   NQ-1:0]      single_busy;
+  logic  [   NQ-1:0]      single_wr_valid;
+  logic  [   NQ-1:0][2:0] single_wr_count;
+  slot_t [   NQ-1:0][3:0] single_wr_data;
+  logic  [   NQ-1:0]      lane_keep;
+  logic  [   NQ-1:0]      opq_wr_valid;
+  logic  [   NQ-1:0][2:0] opq_wr_count;
+  slot_t [   NQ-1:0][3:0] opq_wr_data;
+  logic  [   NQ-1:0]      opq_wr_room;
+  logic  [   NQ-1:0]      opq_start_ok;
+  logic  [   NQ-1:0]      opq_truncate;
+  logic  [   NQ-1:0]      opq_clear;
+  slot_t [   NQ-1:0]      lane_head;
+  logic  [   NQ-1:0]      lane_head_valid;
+  logic  [   NQ-1:0]      lane_pop;
+  logic                   queues_ok;
 
   // PAIRS
-  logic  [NPAIR-1:0]           pair_desc_valid;
-  logic  [NPAIR-1:0]           pair_advance;
-  logic  [NPAIR-1:0]           pair_busy;
-  logic  [NPAIR-1:0][1:0]      pair_wr_valid;
-  logic  [NPAIR-1:0][1:0][2:0] pair_wr_count;
-  slot_t [NPAIR-1:0][1:0][3:0] pair_wr_data;
+  logic  [NPAIR-1:0]      pair_desc_valid;
+  logic  [NPAIR-1:0]      pair_advance;
+  logic  [NPAIR-1:0]      pair_busy;
+  logic  [   NQ-1:0]      pair_wr_valid;
+  logic  [   NQ-1:0][2:0] pair_wr_count;
+  slot_t [   NQ-1:0][3:0] pair_wr_data;
 
   // TIMELINE
-  logic                start_allowed;
-  logic                head_pop;
-  logic                waiting;
-  logic                playing;
-  logic                running;
-  logic                readout_pending;
-  logic                quiet;
-  logic                end_rep;
-  logic                end_settle;
-  logic                holdoff_elapsed;
+  logic                   start_allowed;
+  logic                   head_pop;
+  logic                   waiting;
+  logic                   playing;
+  logic                   running;
+  logic                   readout_pending;
+  logic                   quiet;
+  logic                   end_rep;
+  logic                   end_settle;
+  logic                   holdoff_elapsed;
 
   assign desc_count = desc_wr - desc_rd;
   assign head_valid = desc_count != 2'd0;
@@ -241,10 +241,9 @@ module jrb_emit
 
     // The pair and the lane's own expander never fill the queue at the same time.
     assign lane_advance[l] = single_advance[l] || pair_advance[l/2];
-    assign opq_wr_valid[l] = single_wr_valid[l] || pair_wr_valid[l/2][l%2];
-    assign opq_wr_count[l] = pair_wr_valid[l/2][l%2] ? pair_wr_count[l/2][l%2]
-        : single_wr_count[l];
-    assign opq_wr_data[l] = pair_wr_valid[l/2][l%2] ? pair_wr_data[l/2][l%2] : single_wr_data[l];
+    assign opq_wr_valid[l] = single_wr_valid[l] || pair_wr_valid[l];
+    assign opq_wr_count[l] = pair_wr_valid[l] ? pair_wr_count[l] : single_wr_count[l];
+    assign opq_wr_data[l]  = pair_wr_valid[l] ? pair_wr_data[l] : single_wr_data[l];
 
     jrb_emit_opq u_opq (
         .clk       (clk),
@@ -286,9 +285,9 @@ module jrb_emit
           .flush     (flush.flush),
           .keep      (lane_keep[2*p]),
           .keep_id   (desc[head_slot].tag.shot_id),
-          .wr_valid  (pair_wr_valid[p]),
-          .wr_count  (pair_wr_count[p]),
-          .wr_data   (pair_wr_data[p]),
+          .wr_valid  (pair_wr_valid[2*p+1:2*p]),
+          .wr_count  (pair_wr_count[2*p+1:2*p]),
+          .wr_data   (pair_wr_data[2*p+1:2*p]),
           .wr_room   (opq_wr_room[2*p+1:2*p]),
           .busy      (pair_busy[p])
       );

@@ -13,24 +13,24 @@ module jrb_emit_inbuf
     output logic   credit,
 
     // HEAD
-    output logic          head_valid,
-    output cliff_t        head,
-    input  logic          pop,
+    output logic   head_valid,
+    output cliff_t head,
+    input  logic   pop,
 
     // FLUSH
     input logic                flush,
-    input logic                keep,     // the running shot keeps its entries
+    input logic                keep,    // the running shot keeps its entries
     input logic [SHOTID_W-1:0] keep_id
 );
 
-  cliff_t          mem           [EMIT_IN_DEPTH];
-  logic   [  PW:0] count;
-  logic   [  PW:0] wr_ptr;
-  logic   [  PW:0] rd_ptr;
-  logic   [  PW:0] keep_count;
-  logic            keep_incoming;
-  logic   [  PW:0] freed;
-  logic   [  PW:0] owed;
+  cliff_t        mem           [EMIT_IN_DEPTH];
+  logic   [PW:0] count;
+  logic   [PW:0] wr_ptr;
+  logic   [PW:0] rd_ptr;
+  logic   [PW:0] keep_count;
+  logic          keep_incoming;
+  logic   [PW:0] freed;
+  logic   [PW:0] owed;
 
   assign count = wr_ptr - rd_ptr;
   assign head_valid = count != '0;
@@ -48,8 +48,7 @@ module jrb_emit_inbuf
     end
   end
 
-  assign keep_incoming = in_valid && keep && (in_data.shot_id == keep_id)
-      && (keep_count == count);
+  assign keep_incoming = in_valid && keep && (in_data.shot_id == keep_id) && (keep_count == count);
 
   // CREDITS
   // Every entry that leaves, popped or flushed, returns one credit a cycle.

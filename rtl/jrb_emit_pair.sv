@@ -14,9 +14,9 @@ module jrb_emit_pair
 
     // DESCRIPTOR AT THE PAIR POINTER
     input  logic                        desc_valid,
-    input  logic  [SHOTID_W-1:0]        desc_id,
-    input  logic  [  CIDX_W-1:0]        desc_gate,  // interleaved two-qubit index
-    input  logic  [         1:0][QW-1:0] desc_phys,  // physical qubit of each lane
+    input  logic [SHOTID_W-1:0]         desc_id,
+    input  logic [  CIDX_W-1:0]         desc_gate,   // interleaved two-qubit index
+    input  logic [         1:0][QW-1:0] desc_phys,   // physical qubit of each lane
     output logic                        advance,
 
     // FLUSH
@@ -25,10 +25,10 @@ module jrb_emit_pair
     input logic [SHOTID_W-1:0] keep_id,
 
     // OP QUEUES, first qubit at 0
-    output logic  [1:0]       wr_valid,
-    output logic  [1:0][ 2:0] wr_count,
-    output slot_t [1:0][ 3:0] wr_data,
-    input  logic  [1:0]       wr_room,
+    output logic  [1:0]      wr_valid,
+    output logic  [1:0][2:0] wr_count,
+    output slot_t [1:0][3:0] wr_data,
+    input  logic  [1:0]      wr_room,
 
     output logic busy
 );
@@ -58,34 +58,34 @@ module jrb_emit_pair
   localparam merge_rom_t MERGE_ROM = padded_merge();
 
   // INPUT BUFFER
-  logic                        in_head_valid;
-  cliff_t                      in_head;
-  logic                        in_pop;
+  logic                          in_head_valid;
+  cliff_t                        in_head;
+  logic                          in_pop;
 
   // ITEM ISSUE
-  logic                        gate_next;  // the interleaved gate follows the last Clifford
-  logic       [SHOTID_W-1:0]   gate_id;
-  logic                        take;
-  logic                        drop_head;
-  logic                        issue_gate;
-  logic       [  CIDX_W-1:0]   issue_idx;
+  logic                          gate_next;  // the interleaved gate follows the last Clifford
+  logic   [SHOTID_W-1:0]         gate_id;
+  logic                          take;
+  logic                          drop_head;
+  logic                          issue_gate;
+  logic   [  CIDX_W-1:0]         issue_idx;
 
   // CLASS STAGE
-  logic                        class_valid;
-  logic       [SHOTID_W-1:0]   class_id;
-  logic                        class_last;
-  logic       [         3:0]   class_signs;
-  logic       [        25:0]   class_entry;
-  logic       [         1:0][QW-1:0] class_phys;
-  logic                        class_accept;
-  logic       [         3:0]   pauli;
-  logic                        push;
+  logic                          class_valid;
+  logic   [SHOTID_W-1:0]         class_id;
+  logic                          class_last;
+  logic   [         3:0]         class_signs;
+  logic   [        25:0]         class_entry;
+  logic   [         1:0][QW-1:0] class_phys;
+  logic                          class_accept;
+  logic   [         3:0]         pauli;
+  logic                          push;
 
   // LANES
-  logic       [         1:0]   lane_room;
-  logic       [         1:0]   lane_busy;
-  logic                        fill_valid;
-  logic       [SHOTID_W-1:0]   fill_id;
+  logic   [         1:0]         lane_room;
+  logic   [         1:0]         lane_busy;
+  logic                          fill_valid;
+  logic   [SHOTID_W-1:0]         fill_id;
 
   jrb_emit_inbuf u_inbuf (
       .clk       (clk),
@@ -115,7 +115,7 @@ module jrb_emit_pair
   assign issue_gate = gate_next && class_accept && !flush;
   assign in_pop = take || drop_head;
   assign advance = take && in_head.last;
-  assign issue_idx = issue_gate ? desc_gate : in_head.idx;
+  assign issue_idx = gate_next ? desc_gate : in_head.idx;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -149,7 +149,7 @@ module jrb_emit_pair
 
   always_ff @(posedge clk) begin
     if (take || issue_gate) begin
-      class_id    <= issue_gate ? gate_id : in_head.shot_id;
+      class_id    <= gate_next ? gate_id : in_head.shot_id;
       class_last  <= take && in_head.last;
       class_signs <= issue_idx[3:0];
       class_entry <= CLASS_ROM[issue_idx[C2_W-1:4]];
@@ -170,7 +170,7 @@ module jrb_emit_pair
       .push_last   (class_last),
       .push_core   (class_entry[1:0]),
       .push_layer1 (MERGE_ROM[class_entry[6:2]][pauli[1:0]]),
-      .push_layer2  (class_entry[16:12]),
+      .push_layer2 (class_entry[16:12]),
       .push_partner(class_phys[1]),
       .room        (lane_room[0]),
       .fill_valid  (fill_valid),
@@ -193,7 +193,7 @@ module jrb_emit_pair
       .push_last   (class_last),
       .push_core   (class_entry[1:0]),
       .push_layer1 (MERGE_ROM[class_entry[11:7]][pauli[3:2]]),
-      .push_layer2  (class_entry[21:17]),
+      .push_layer2 (class_entry[21:17]),
       .push_partner(class_phys[0]),
       .room        (lane_room[1]),
       .fill_valid  (fill_valid),

@@ -3,7 +3,7 @@ module jrb_emit_pair_lane
   import jrb_pkg::*;
   import jrb_cliff1_tables_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 16,             // class items held ahead of the partner lane
+    parameter  int unsigned DEPTH = 16,            // class items held ahead of the partner lane
     localparam int unsigned PW    = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -15,7 +15,7 @@ module jrb_emit_pair_lane
     input  logic                push_last,     // recovery, append the end marker
     input  logic [         1:0] push_core,     // CZ count of the core
     input  logic [    C1_W-1:0] push_layer1,   // single-qubit Clifford ahead of the core
-    input  logic [    C1_W-1:0] push_layer2,    // single-qubit Clifford after the core
+    input  logic [    C1_W-1:0] push_layer2,   // single-qubit Clifford after the core
     input  logic [      QW-1:0] push_partner,  // physical qubit on the other side of a CZ
     output logic                room,
 
@@ -37,7 +37,7 @@ module jrb_emit_pair_lane
     output logic busy
 );
 
-  localparam int unsigned LIST = 12;  // 2 + 5 + 2 ops and the end marker, padded to 3 writes
+  localparam int unsigned LIST = 16;  // 2 + 5 + 2 ops and the end marker, padded to 4 writes
 
   typedef struct packed {
     logic [SHOTID_W-1:0] id;
@@ -58,45 +58,45 @@ module jrb_emit_pair_lane
   localparam logic [31:0][13:0] DEC_ROM = padded_dec();
 
   // ITEM FIFO
-  item_t                       mem                   [DEPTH];
-  logic     [    PW:0]         wr_ptr;
-  logic     [    PW:0]         rd_ptr;
-  logic     [    PW:0]         count;
-  logic     [    PW:0]         keep_count;
-  item_t                       head;
-  logic                        pop;
+  item_t                mem                                                            [DEPTH];
+  logic  [        PW:0] wr_ptr;
+  logic  [        PW:0] rd_ptr;
+  logic  [        PW:0] count;
+  logic  [        PW:0] keep_count;
+  item_t                head;
+  logic                 pop;
 
   // DECOMPOSITION STAGE
-  logic                        dec_valid;
-  logic     [SHOTID_W-1:0]     dec_id;
-  logic                        dec_last;
-  logic     [         1:0]     dec_core;
-  logic     [        13:0]     dec_layer1;
-  logic     [        13:0]     dec_layer2;
-  logic     [      QW-1:0]     dec_partner;
-  logic                        dec_move;
-  logic                        dec_accept;
+  logic                 dec_valid;
+  logic  [SHOTID_W-1:0] dec_id;
+  logic                 dec_last;
+  logic  [         1:0] dec_core;
+  logic  [        13:0] dec_layer1;
+  logic  [        13:0] dec_layer2;
+  logic  [      QW-1:0] dec_partner;
+  logic                 dec_move;
+  logic                 dec_accept;
 
   // LIST BUILD
-  slot_t    [    LIST-1:0]     build_list;
-  logic     [         3:0]     build_count;
-  logic                        build_first;
-  logic     [         1:0]     build_trail;
+  slot_t [    LIST-1:0] build_list;
+  logic  [         3:0] build_count;
+  logic                 build_first;
+  logic  [         1:0] build_trail;
 
   // WRITE STAGE
-  logic                        list_valid;
-  logic     [SHOTID_W-1:0]     list_id;
-  logic                        list_last;
-  slot_t    [    LIST-1:0]     list;
-  logic     [         3:0]     list_count;
-  logic                        list_first;   // position of the op that takes the pending Z
-  logic     [         1:0]     list_trail;   // pending Z after the item, from a pending Z of 0
-  logic     [         1:0]     list_chunk;
-  logic     [         3:0]     list_left;
-  logic                        list_done;
-  logic                        write_fire;
-  logic     [         1:0]     pending_vz;
-  logic                        keep_pending;
+  logic                 list_valid;
+  logic  [SHOTID_W-1:0] list_id;
+  logic                 list_last;
+  slot_t [    LIST-1:0] list;
+  logic  [         3:0] list_count;
+  logic                 list_first;  // position of the op that takes the pending Z
+  logic  [         1:0] list_trail;  // pending Z after the item, from a pending Z of 0
+  logic  [         1:0] list_chunk;
+  logic  [         3:0] list_left;
+  logic                 list_done;
+  logic                 write_fire;
+  logic  [         1:0] pending_vz;
+  logic                 keep_pending;
 
   // ITEM FIFO
   assign count = wr_ptr - rd_ptr;
@@ -160,7 +160,7 @@ module jrb_emit_pair_lane
       dec_last    <= head.last;
       dec_core    <= head.core;
       dec_layer1  <= DEC_ROM[head.layer1];
-      dec_layer2   <= DEC_ROM[head.layer2];
+      dec_layer2  <= DEC_ROM[head.layer2];
       dec_partner <= head.partner;
     end
   end
@@ -174,7 +174,7 @@ module jrb_emit_pair_lane
     logic  [2:0] core_ops;
     logic  [1:0] pending_core;  // pending Z entering the core
     logic  [1:0] pending_layer2;  // pending Z entering the second layer
-    slot_t       source        [LIST];
+    slot_t       source                                                 [10];
     logic  [3:0] position;
 
     layer1_ops = dec_layer1[13:12];
@@ -191,12 +191,14 @@ module jrb_emit_pair_lane
     source[4] = '{partner: dec_partner, vz: 2'd0, op: OP_CZ};
     source[5] = '{partner: '0, vz: 2'd0, op: OP_Y90};
     source[6] = '{partner: dec_partner, vz: 2'd0, op: OP_CZ};
-    source[7] = '{partner: '0, vz: pending_layer2 + dec_layer2[11:10], op: op_e'(dec_layer2[9:7])};
+    source[7] = '{
+        partner: '0,
+        vz: pending_layer2 + dec_layer2[11:10],
+        op: op_e'(dec_layer2[9:7])
+    };
     source[8] = '{partner: '0, vz: dec_layer2[6:5], op: op_e'(dec_layer2[4:2])};
     build_trail = (layer2_ops == 2'd0) ? pending_layer2 + dec_layer2[1:0] : dec_layer2[1:0];
     source[9] = '{partner: '0, vz: build_trail, op: OP_MEAS};
-    source[10] = '0;
-    source[11] = '0;
 
     // COMPACTION
     build_list = '0;
