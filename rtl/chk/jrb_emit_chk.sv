@@ -13,18 +13,18 @@ module jrb_emit_chk
     input logic               tlast,
 
     // SHOTS AND ABORT
-    input logic                 shot_valid,
-    input logic                 shot_ready,
-    input logic                 started,
-    input logic                 idle,
-    input logic                 abort,
-    input logic                 flush,
-    input logic                 keep_valid,
-    input logic  [SHOTID_W-1:0] keep_id,
-    input logic                 abort_block,
-    input logic                 running,
-    input logic  [SHOTID_W-1:0] head_id,
-    input logic  [         1:0] desc_count,
+    input logic                shot_valid,
+    input logic                shot_ready,
+    input logic                started,
+    input logic                idle,
+    input logic                abort,
+    input logic                flush,
+    input logic                keep_valid,
+    input logic [SHOTID_W-1:0] keep_id,
+    input logic                abort_block,
+    input logic                running,
+    input logic [SHOTID_W-1:0] head_id,
+    input logic [         1:0] desc_count,
 
     // RESERVATION AND READOUT
     input logic meas_ready,
@@ -42,7 +42,27 @@ module jrb_emit_chk
     input logic   [NQ-1:0][$clog2(EMIT_IN_DEPTH):0] in_count,
     input logic   [NQ-1:0]                          opq_wr_valid,
     input logic   [NQ-1:0]                          opq_wr_room,
-    input logic   [NQ-1:0][                    1:0] end_count
+    input logic   [NQ-1:0][                    1:0] end_count,
+    input logic   [NQ-1:0][                    5:0] opq_count,
+    input logic   [NQ-1:0]                          single_wr_valid,
+    input logic   [NQ-1:0]                          single_busy,
+
+    // PAIRS
+    input logic   [   NQ-1:0]                               pair_valid,
+    input cliff_t [   NQ-1:0]                               pair_data,
+    input logic   [NPAIR-1:0][$clog2(EMIT_IN_DEPTH):0]      pair_in_count,
+    input logic   [NPAIR-1:0][$clog2(EMIT_IN_DEPTH):0]      pair_owed,
+    input logic   [NPAIR-1:0]                               pair_desc_valid,
+    input logic   [NPAIR-1:0]                               pair_busy,
+    input logic   [NPAIR-1:0][                    1:0]      pair_wr_valid,
+    input logic   [NPAIR-1:0]                               class_valid,
+    input logic   [NPAIR-1:0]                               class_push,
+    input logic   [NPAIR-1:0][                   25:0]      class_entry,
+    input logic   [NPAIR-1:0][                    1:0]      item_room,
+    input logic   [NPAIR-1:0][                    1:0]      list_valid,
+    input logic   [NPAIR-1:0][                    1:0]      list_done,
+    input logic   [NPAIR-1:0][                    1:0]      list_fire,
+    input logic   [NPAIR-1:0][                    1:0][3:0] list_left
 );
 
   default clocking cb @(posedge clk);
@@ -134,6 +154,51 @@ module jrb_emit_chk
     assert property (opq_wr_valid[l] |-> opq_wr_room[l]);
     a_end_bound :
     assert property (end_count[l] <= 2'd2);
+    a_opq_bound :
+    assert property (opq_count[l] <= 6'd32);
+    a_one_writer :
+    assert property (!(single_wr_valid[l] && pair_wr_valid[l/2][l%2]));
+    a_one_expander :
+    assert property (!(single_busy[l] && pair_busy[l/2]));
+  end
+
+  // PAIRS
+  for (genvar p = 0; p < NQ; p++) begin : g_pair
+    if (p < NPAIR) begin : g_used
+      a_pair_credit_room :
+      assert property (pair_valid[p] |-> pair_in_count[p] < ($clog2(
+          EMIT_IN_DEPTH
+      ) + 1)'(EMIT_IN_DEPTH));
+      a_pair_credit_bound :
+      assert property (pair_in_count[p] + pair_owed[p] <= ($clog2(
+          EMIT_IN_DEPTH
+      ) + 1)'(EMIT_IN_DEPTH));
+      a_pair_recovery_alone :
+      assert property (pair_valid[p] && pair_data[p].last |-> !pair_data[p].ilv);
+      a_pair_index_range :
+      assert property (pair_valid[p] |-> pair_data[p].idx < CIDX_W'(NC2));
+      a_pair_start_drained :
+      assert property (pair_desc_valid[p] |-> !single_busy[2*p] && !single_busy[2*p+1]);
+      a_class_push_room :
+      assert property (class_push[p] |-> &item_room[p]);
+      a_class_hold :
+      assert property (class_valid[p] && !class_push[p] && !flush |=> class_valid[p] && $stable(
+          class_entry[p]
+      ));
+      for (genvar k = 0; k < 2; k++) begin : g_lane
+        a_list_hold :
+        assert property (list_valid[p][k] && !list_done[p][k] && !flush |=> list_valid[p][k]);
+        a_list_step :
+        assert property (list_fire[p][k] && !list_done[p][k] |=> list_left[p][k] == $past(
+            list_left[p][k]
+        ) - 4'd4);
+        a_list_done :
+        assert property (list_done[p][k] |-> list_fire[p][k] && list_left[p][k] <= 4'd4);
+      end
+    end else begin : g_idle
+      a_pair_idle :
+      assert property (!pair_valid[p]);
+    end
   end
 
 endmodule
@@ -189,5 +254,82 @@ bind jrb_emit jrb_emit_chk u_emit_chk (
       g_lane[2].u_opq.end_count,
       g_lane[1].u_opq.end_count,
       g_lane[0].u_opq.end_count
+    }),
+    .opq_count({
+      g_lane[7].u_opq.count,
+      g_lane[6].u_opq.count,
+      g_lane[5].u_opq.count,
+      g_lane[4].u_opq.count,
+      g_lane[3].u_opq.count,
+      g_lane[2].u_opq.count,
+      g_lane[1].u_opq.count,
+      g_lane[0].u_opq.count
+    }),
+    .single_wr_valid(single_wr_valid),
+    .single_busy(single_busy),
+    .pair_valid(cliff_pair.valid),
+    .pair_data(cliff_pair.data),
+    .pair_in_count({
+      g_pair[3].g_used.u_pair.u_inbuf.count,
+      g_pair[2].g_used.u_pair.u_inbuf.count,
+      g_pair[1].g_used.u_pair.u_inbuf.count,
+      g_pair[0].g_used.u_pair.u_inbuf.count
+    }),
+    .pair_owed({
+      g_pair[3].g_used.u_pair.u_inbuf.owed,
+      g_pair[2].g_used.u_pair.u_inbuf.owed,
+      g_pair[1].g_used.u_pair.u_inbuf.owed,
+      g_pair[0].g_used.u_pair.u_inbuf.owed
+    }),
+    .pair_desc_valid(pair_desc_valid),
+    .pair_busy(pair_busy),
+    .pair_wr_valid(pair_wr_valid),
+    .class_valid({
+      g_pair[3].g_used.u_pair.class_valid,
+      g_pair[2].g_used.u_pair.class_valid,
+      g_pair[1].g_used.u_pair.class_valid,
+      g_pair[0].g_used.u_pair.class_valid
+    }),
+    .class_push({
+      g_pair[3].g_used.u_pair.push,
+      g_pair[2].g_used.u_pair.push,
+      g_pair[1].g_used.u_pair.push,
+      g_pair[0].g_used.u_pair.push
+    }),
+    .class_entry({
+      g_pair[3].g_used.u_pair.class_entry,
+      g_pair[2].g_used.u_pair.class_entry,
+      g_pair[1].g_used.u_pair.class_entry,
+      g_pair[0].g_used.u_pair.class_entry
+    }),
+    .item_room({
+      g_pair[3].g_used.u_pair.lane_room,
+      g_pair[2].g_used.u_pair.lane_room,
+      g_pair[1].g_used.u_pair.lane_room,
+      g_pair[0].g_used.u_pair.lane_room
+    }),
+    .list_valid({
+      {g_pair[3].g_used.u_pair.u_second.list_valid, g_pair[3].g_used.u_pair.u_first.list_valid},
+      {g_pair[2].g_used.u_pair.u_second.list_valid, g_pair[2].g_used.u_pair.u_first.list_valid},
+      {g_pair[1].g_used.u_pair.u_second.list_valid, g_pair[1].g_used.u_pair.u_first.list_valid},
+      {g_pair[0].g_used.u_pair.u_second.list_valid, g_pair[0].g_used.u_pair.u_first.list_valid}
+    }),
+    .list_done({
+      {g_pair[3].g_used.u_pair.u_second.list_done, g_pair[3].g_used.u_pair.u_first.list_done},
+      {g_pair[2].g_used.u_pair.u_second.list_done, g_pair[2].g_used.u_pair.u_first.list_done},
+      {g_pair[1].g_used.u_pair.u_second.list_done, g_pair[1].g_used.u_pair.u_first.list_done},
+      {g_pair[0].g_used.u_pair.u_second.list_done, g_pair[0].g_used.u_pair.u_first.list_done}
+    }),
+    .list_fire({
+      {g_pair[3].g_used.u_pair.u_second.write_fire, g_pair[3].g_used.u_pair.u_first.write_fire},
+      {g_pair[2].g_used.u_pair.u_second.write_fire, g_pair[2].g_used.u_pair.u_first.write_fire},
+      {g_pair[1].g_used.u_pair.u_second.write_fire, g_pair[1].g_used.u_pair.u_first.write_fire},
+      {g_pair[0].g_used.u_pair.u_second.write_fire, g_pair[0].g_used.u_pair.u_first.write_fire}
+    }),
+    .list_left({
+      {g_pair[3].g_used.u_pair.u_second.list_left, g_pair[3].g_used.u_pair.u_first.list_left},
+      {g_pair[2].g_used.u_pair.u_second.list_left, g_pair[2].g_used.u_pair.u_first.list_left},
+      {g_pair[1].g_used.u_pair.u_second.list_left, g_pair[1].g_used.u_pair.u_first.list_left},
+      {g_pair[0].g_used.u_pair.u_second.list_left, g_pair[0].g_used.u_pair.u_first.list_left}
     })
 );
