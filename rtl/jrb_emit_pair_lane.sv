@@ -3,7 +3,7 @@ module jrb_emit_pair_lane
   import jrb_pkg::*;
   import jrb_cliff1_tables_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 16,            // class items held ahead of the partner lane
+    parameter  int unsigned DEPTH = 32,            // class items held ahead of the partner lane
     localparam int unsigned PW    = $clog2(DEPTH)
 ) (
     input logic clk,
