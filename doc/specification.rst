@@ -471,6 +471,10 @@ window.
      - 2, the running shot and the next
    * - Clifford buffer of each emitter lane
      - 8 entries, one credit each (EMIT_IN_DEPTH)
+   * - Clifford buffer of each emitter pair
+     - 8 entries, one credit each (EMIT_IN_DEPTH)
+   * - class items of each qubit of a pair
+     - 32 items
    * - op queue of each emitter lane
      - 32 ops, four writes a cycle
    * - accepted-index FIFO of each PRNG lane
@@ -514,6 +518,63 @@ stage, a write stage and an op queue. The running shot's qubit map assigns
 lanes to physical slots. The emitter is idle when it
 holds no descriptor and its timeline has no shot, readout or reset beat
 pending.
+
+Each pair ``p`` also has a two-qubit expander. It takes the pair's channel
+from the two-qubit algebra and writes the op queues of lanes ``2p`` (first
+qubit) and ``2p+1``. Each lane keeps a pointer to the descriptor it fills,
+and the pair expander fills an RB2 shot only when both pointers are on it
+and both lane expanders are empty. The lane expanders in turn wait while the
+pair expander still holds ops of an earlier shot. Every queue therefore takes
+its shots in order, whichever expander fills it, and the two lanes of a pair
+always fill the same shot.
+
+The expander turns every random Clifford, and the interleaved gate after it,
+into a class item. The stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycles
+   * - issue from the Clifford buffer and read of the class table (C2_EMIT)
+     - 1, and 1 more for the interleaved gate
+   * - Pauli merge through the product table, into both item FIFOs
+     - 1
+   * - decomposition reads (C1_DEC) of the two single-qubit layers
+     - 1
+   * - compaction into the qubit's op list, at most 9 ops and the end marker
+     - 1
+   * - write into the op queue, four ops a cycle
+     - 1 to 3
+
+The last three stages run once per qubit. The op list is built for a pending
+virtual Z of 0. At the write, the qubit's pending Z is added to the first op
+that is not a CZ, which is at position 0 or 1. If the item has no such op,
+the pending Z is carried on to the next item. A Clifford and its interleaved
+gate take at most 6 write cycles, while the same 18 ops take at least 72
+cycles to play at the minimum durations, so the write side never limits the
+timeline.
+
+The item FIFO between the merge and the decomposition reads lets one qubit
+run up to 32 items ahead of the other. We need it because nothing drains
+before a shot starts, and the start rule wants 16 ops in the queue of each
+qubit. A class item can give one qubit 3 ops more than the other, and an
+interleaved gate can have no op on one qubit, so a fill in lockstep can stop
+on the full queue of one qubit before the other has its 16 ops, and the shot
+would then never start. With 32
+items of slack the stalled qubit has the ops of at least 16 random Cliffords,
+which fall short of 16 ops with a chance of 1e-16. ``scripts/pair_fill.py``
+models the fill with the most one-sided interleaved gate (3 ops on one
+qubit, none on the other). With one item of slack 26,100 of 300,000 fills
+stop short, with 4 items 730, with 8 items 3, and with 12 items none of
+1,000,000. The script is run by hand and is not part of the test suite.
+
+A CZ issues only in a beat where the other lane of its pair is free with a
+CZ at the head of its queue, and both slots then carry the CZ, each naming
+the other's physical qubit. A lane that waits for its partner's CZ is not
+late. A flush treats the pair's Clifford buffer, the class stage and the
+item FIFOs as it treats a lane, keeping the leading entries of the kept shot
+and returning a credit for every dropped Clifford.
 
 Randomizer
 ~~~~~~~~~~
@@ -637,6 +698,12 @@ stages, returns the credits of the dropped recoveries, and resets the
 product to the identity unless it belongs to the kept shot. An index
 whose mode is not MODE_RB2 is never taken, and lanes 4 to 7 of the index
 and Clifford channels stay idle.
+
+At the top the randomizer's index channel is split by the mode of each
+index. RB2 indices are shown only to this algebra and all others only to the
+single-qubit algebra, and the ready of a lane comes from the algebra that
+the index goes to, so every index is taken exactly once. Both algebras get
+the same flush, and each has its own Clifford channel into the emitter.
 
 Demodulator
 ~~~~~~~~~~~
