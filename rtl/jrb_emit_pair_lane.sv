@@ -172,9 +172,9 @@ module jrb_emit_pair_lane
     logic  [1:0] layer1_ops;
     logic  [1:0] layer2_ops;
     logic  [2:0] core_ops;
-    logic  [1:0] pending_core;  // pending Z entering the core
-    logic  [1:0] pending_layer2;  // pending Z entering the second layer
-    slot_t       source                                                 [10];
+    logic  [1:0] pending_core;
+    logic  [1:0] pending_layer2;
+    slot_t       source         [10];
     logic  [3:0] position;
 
     layer1_ops = dec_layer1[13:12];
