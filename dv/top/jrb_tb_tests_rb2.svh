@@ -318,6 +318,7 @@ task automatic test_rb2_backpressure();
   job.qmap = pair_qmap('{3, 4, 7, 0, 1, 6, 2, 5});
   push(job);
   wait_done(800000);
+  repeat (60) @(posedge clk);
   disable fork;
   u_awg.hold_low = 0;
   check(u_awg.cz_holds > 100, $sformatf("only %0d holds on CZ beats", u_awg.cz_holds));
