@@ -573,6 +573,8 @@ task automatic run_test(input string name);
     "top_rb2_backpressure": test_rb2_backpressure();
     "top_rb2_active_reset": test_rb2_active_reset();
     "top_rb2_noise_free": test_rb2_noise_free();
+    "top_rb2_mixed": test_rb2_mixed();
+    "top_rb2_abort": test_rb2_abort();
     "top_slverr": test_slverr();
     "top_len_edges": test_len_edges();
     "top_ilv_identity": test_ilv_identity();

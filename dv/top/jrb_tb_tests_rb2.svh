@@ -452,3 +452,102 @@ task automatic test_rb2_noise_free();
         ));
   rb2_finish(0);
 endtask
+
+// MODES BACK TO BACK
+// Jobs of every mode follow each other without a gap, so the lanes switch between the single-
+// and two-qubit algebra while the previous job's last shot still plays.
+task automatic test_rb2_mixed();
+  job_desc_t job;
+  u_sb.expect_survival = 1;
+  u_sb.exact_start = 1;
+  setup(default_cal());
+  clear_errors();
+  job = rb2_job(321, 8'h0F, 1, 2, '{3, 1});
+  push(job);
+  job = rb_job(322, 8'hFF, 2, 1, 2);
+  push(job);
+  job = rb2_job(323, 8'h06, 1, 1, '{1, 8});
+  job.ilv_en = 1;
+  job.ilv_idx = 11519;
+  job.qmap = pair_qmap('{0, 0, 7, 2, 3, 6, 0, 0});
+  push(job);
+  job = rb_job(324, 8'h0F, 1, 1, 1);
+  job.mode = 3;
+  push(job);
+  wait_done(300000);
+  job = rb2_job(325, 8'h09, 2, 1, '{2, 5});
+  job.reset_en = 1;
+  push(job);
+  job = rb_job(326, 8'h81, 1, 1, 2);
+  job.ilv_en = 1;
+  job.ilv_idx = 23;
+  push(job);
+  job = rb2_job(327, 8'h0F, 1, 1, '{1});
+  push(job);
+  wait_done(300000);
+  check(u_sb.shots_valid == u_sb.shots_seen, $sformatf(
+        "%0d of %0d shots valid", u_sb.shots_valid, u_sb.shots_seen));
+  rb2_finish(0);
+endtask
+
+// ABORT OF A TWO-QUBIT JOB
+// The flush must drop every Clifford and recovery of the issued shots, so the job after each
+// abort plays exactly the model's beats.
+task automatic test_rb2_abort();
+  job_desc_t job;
+  int base;
+  u_sb.expect_survival = 1;
+  u_awg.ready_percent  = 90;
+  setup(default_cal());
+  clear_errors();
+
+  // during the gates of a long sequence
+  job = rb2_job(331, 8'h0F, 2, 3, '{30, 60});
+  base = u_sb.shots_seen;
+  push(job);
+  `JRB_WAIT_FOR(u_sb.shots_seen >= base + 4 && u_sb.state == 1 && u_sb.beat_index > 40, 200000)
+  abort();
+  wait_done(100000);
+
+  // during a window
+  job = rb2_job(332, 8'h0F, 1, 3, '{10});
+  base = u_sb.shots_seen;
+  push(job);
+  `JRB_WAIT_FOR(u_sb.shots_seen >= base + 2 && u_plant.win_open && cycle >= u_plant.win_first + 5,
+                100000)
+  abort();
+  wait_done(100000);
+
+  // while the next job, single-qubit, has its first shot issued
+  job = rb2_job(333, 8'h0F, 1, 2, '{25});
+  push(job);
+  job = rb_job(334, 8'hFF, 1, 1, 2);
+  push(job);
+  `JRB_WAIT_FOR(
+      u_sb.state == 1 && u_sb.current.desc.job_id == 333 && u_sb.current_done && u_sb.beat_index > 5,
+      100000)
+  abort();
+  wait_done(100000);
+
+  // and the other way round
+  job = rb_job(335, 8'hFF, 1, 1, 2);
+  job.len[0] = 40;
+  push(job);
+  job = rb2_job(336, 8'h0F, 1, 2, '{6});
+  push(job);
+  `JRB_WAIT_FOR(
+      u_sb.state == 1 && u_sb.current.desc.job_id == 335 && u_sb.current_done && u_sb.beat_index > 5,
+      100000)
+  abort();
+  wait_done(100000);
+
+  // later jobs run exactly as the model says
+  job = rb2_job(337, 8'h0F, 2, 2, '{1, 9});
+  push(job);
+  job = rb2_job(338, 8'h0F, 1, 1, '{4});
+  job.ilv_en = 1;
+  job.ilv_idx = 6144;
+  push(job);
+  wait_done(200000);
+  rb2_finish(1 << ERR_MISSED);
+endtask
