@@ -551,3 +551,31 @@ task automatic test_rb2_abort();
   wait_done(200000);
   rb2_finish(1 << ERR_MISSED);
 endtask
+
+// LENGTH 4096 AT THE SHORTEST DURATIONS
+// With every op at 4 cycles and an identity interleaved gate, two Cliffords a pair must be
+// expanded for every few beats, which is where ops would first go out late.
+task automatic test_rb2_fast_4096();
+  cal_t value;
+  job_desc_t job;
+  value = default_cal();
+  value.dur_x90 = 4;
+  value.dur_x180 = 4;
+  value.dur_cz = 4;
+  u_sb.expect_survival = 1;
+  setup(value);
+  clear_errors();
+  job = rb2_job(341, 8'h0F, 1, 1, '{4096, 2});
+  job.ilv_en  = 1;
+  job.ilv_idx = 0;
+  job.qmap = pair_qmap('{1, 6, 2, 5, 0, 7, 3, 4});
+  push(job);
+  job = rb2_job(342, 8'h0F, 1, 1, '{4096});
+  push(job);
+  wait_done(1000000);
+  check(u_sb.shots_seen == 3 && u_sb.shots_survived_all == 3, $sformatf(
+        "%0d shots, %0d read all ground, expected 3", u_sb.shots_seen, u_sb.shots_survived_all));
+  check(u_sb.beats_checked > 2 * 4096 * 4, $sformatf(
+        "%0d beats for two shots of 4,096 Cliffords", u_sb.beats_checked));
+  rb2_finish(0);
+endtask
