@@ -166,42 +166,57 @@ task automatic test_rb2_ilv_identity();
   rb2_finish(0);
 endtask
 
-// The interleaved gate is CZ itself, so every interleaved copy plays at least one CZ.
-task automatic test_rb2_ilv_cz();
+// The interleaved gates are CZ (one CZ) and SWAP (three CZs), so every interleaved copy adds
+// at least that many CZs to its pair.
+task automatic run_ilv_gate(input int id, input string name, input int tableau, input int cores,
+                            input int qubit[8]);
   job_desc_t job;
-  int cz_index;
+  int index;
   int entry;
   int baseline[8][8];
-  int qubit[8] = '{2, 6, 0, 5, 7, 1, 4, 3};
   int lengths[$] = '{1, 2, 9, 33};
   int interleaved;
-  u_sb.expect_survival = 1;
-  u_awg.ready_percent  = 90;
-  setup(default_cal());
-  clear_errors();
-  cz_index = jrb_c2_from_tab(9 | 2 << 4 | 6 << 8 | 8 << 12);
-  check(cz_index > 0 && cz_index < 11520, $sformatf("CZ converts to index %0d", cz_index));
-  entry = jrb_c2_emit(cz_index >> 4);
-  check(entry >= 0 && entry[1:0] >= 1, $sformatf(
-        "CZ (index %0d) is emitted with %0d CZs", cz_index, entry[1:0]));
-  $display("[%0d] interleaved CZ is index %0d, emission entry 0x%0h", cycle, cz_index, entry);
-  job = rb2_job(271, 8'h0F, 2, 2, lengths);
+  index = jrb_c2_from_tab(tableau);
+  check(index > 0 && index < 11520, $sformatf("%s converts to index %0d", name, index));
+  entry = jrb_c2_emit(index >> 4);
+  check(entry >= 0 && entry[1:0] == cores, $sformatf(
+        "%s (index %0d) is emitted with %0d CZs, expected %0d", name, index, entry[1:0], cores));
+  $display("[%0d] interleaved %s is index %0d, emission entry 0x%0h", cycle, name, index, entry);
+  job = rb2_job(id, 8'h0F, 2, 2, lengths);
   job.ilv_en = 1;
-  job.ilv_idx = cz_index;
+  job.ilv_idx = index;
   job.qmap = pair_qmap(qubit);
   baseline = u_plant.cz_count;
   push(job);
   wait_done(400000);
   interleaved = 0;
-  foreach (lengths[i]) interleaved += 2 * 2 * lengths[i];
+  foreach (lengths[i]) interleaved += 2 * 2 * lengths[i] * cores;
   for (int p = 0; p < 4; p++) begin
     int count = u_plant.cz_total(qubit[2*p], qubit[2*p+1]) -
         (qubit[2*p] < qubit[2*p+1] ? baseline[qubit[2*p]][qubit[2*p+1]] :
                                      baseline[qubit[2*p+1]][qubit[2*p]]);
     check(count >= interleaved, $sformatf(
-          "pair %0d played %0d CZs, fewer than its %0d interleaved CZs", p, count, interleaved));
+          "%s: pair %0d played %0d CZs, fewer than its %0d interleaved CZs",
+          name,
+          p,
+          count,
+          interleaved
+          ));
   end
-  check_cz_pairs(baseline, qubit, 8'h0F, "interleaved CZ");
+  check_cz_pairs(baseline, qubit, 8'h0F, $sformatf("interleaved %s", name));
+endtask
+
+task automatic test_rb2_ilv_cz();
+  u_sb.expect_survival = 1;
+  u_awg.ready_percent  = 90;
+  setup(default_cal());
+  clear_errors();
+
+  // X1 to X1 Z2, X2 to Z1 X2
+  run_ilv_gate(271, "CZ", 9 | 2 << 4 | 6 << 8 | 8 << 12, 1, '{2, 6, 0, 5, 7, 1, 4, 3});
+
+  // X1 to X2, Z1 to Z2 and back
+  run_ilv_gate(272, "SWAP", 4 | 8 << 4 | 1 << 8 | 2 << 12, 3, '{0, 1, 2, 3, 4, 5, 6, 7});
   check(u_sb.shots_survived_all == u_sb.shots_seen, $sformatf(
         "%0d of %0d shots read all ground", u_sb.shots_survived_all, u_sb.shots_seen));
   rb2_finish(0);
