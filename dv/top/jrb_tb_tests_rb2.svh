@@ -594,3 +594,75 @@ task automatic test_rb2_fast_4096();
         "%0d beats for two shots of 4,096 Cliffords", u_sb.beats_checked));
   rb2_finish(0);
 endtask
+
+// RANDOM TWO-QUBIT JOBS
+// Each round draws durations, readout timing, stalls and one to three jobs with random maps,
+// masks, lengths, interleaved gates and active reset. The plant is noise-free.
+function automatic job_desc_t random_rb2_job(input int id);
+  job_desc_t job;
+  int qubit[8];
+  int lengths[$];
+  int special[3] = '{0, 6144, 11519};
+  for (int i = 0; i < 8; i++) qubit[i] = i;
+  qubit.shuffle();
+  repeat ($urandom_range(1, 4)) begin
+    case ($urandom_range(0, 5))
+      0: lengths.push_back(1);
+      1: lengths.push_back($urandom_range(2, 4));
+      2: lengths.push_back($urandom_range(200, 300));
+      default: lengths.push_back($urandom_range(5, 60));
+    endcase
+  end
+  job = rb2_job(id, $urandom_range(1, 15), $urandom_range(1, 2), $urandom_range(1, 3), lengths);
+  job.qmap = pair_qmap(qubit);
+  job.ilv_en = $urandom_range(0, 1);
+  job.ilv_idx = $urandom_range(0, 1) ? special[$urandom_range(0, 2)] : $urandom_range(0, 11519);
+  job.reset_en = $urandom_range(0, 1);
+  return job;
+endfunction
+
+task automatic test_rb2_random();
+  int rounds;
+  int jobs;
+  int id;
+  cal_t value;
+  job_desc_t job;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 8;
+  u_sb.expect_survival = 1;
+  clear_errors();
+  id = 1;
+  jobs = 0;
+  for (int round = 0; round < rounds; round++) begin
+    value = default_cal();
+    value.dur_x90 = $urandom_range(4, 12);
+    value.dur_x180 = $urandom_range(4, 12);
+    value.dur_cz = $urandom_range(4, 40);
+    value.ro_delay = $urandom_range(0, 20);
+    value.ro_beats = $urandom_range(16, 40);
+    value.rep_delay = $urandom_range(128, 400);
+    value.settle = $urandom_range(128, 400);
+    u_awg.ready_percent = $urandom_range(60, 100);
+    u_res.ready_percent = $urandom_range(50, 100);
+    setup(value);
+    repeat ($urandom_range(1, 3)) begin
+      job = random_rb2_job(id);
+      $display("[%0d] round %0d job %0d: mask %0h map %06h lengths %0d from %0d", cycle, round, id,
+               job.mask, job.qmap, job.nlen, job.len[0]);
+      $display("    %0d sequences, %0d shots, interleaved %0d (%0d), reset %0d", job.nseq,
+               job.shots, job.ilv_en, job.ilv_idx, job.reset_en);
+      push(job);
+      id++;
+      jobs++;
+    end
+    wait_done(2000000);
+  end
+  check(u_sb.shots_valid == u_sb.shots_seen && u_sb.shots_survived_all == u_sb.shots_seen,
+        $sformatf(
+        "%0d shots, %0d valid, %0d all ground",
+        u_sb.shots_seen,
+        u_sb.shots_valid,
+        u_sb.shots_survived_all
+        ));
+  $display("[%0d] %0d jobs in %0d rounds", cycle, jobs, rounds);
+  rb2_finish(0);
+endtask
