@@ -577,6 +577,7 @@ task automatic run_test(input string name);
     "top_rb2_abort": test_rb2_abort();
     "top_rb2_fast_4096": test_rb2_fast_4096();
     "top_rb2_random": test_rb2_random();
+    "top_rb2_ilv_one_sided": test_rb2_ilv_one_sided();
     "top_slverr": test_slverr();
     "top_len_edges": test_len_edges();
     "top_ilv_identity": test_ilv_identity();

@@ -666,3 +666,78 @@ task automatic test_rb2_random();
   $display("[%0d] %0d jobs in %0d rounds", cycle, jobs, rounds);
   rb2_finish(0);
 endtask
+
+// ONE-SIDED INTERLEAVED GATES
+// Ops of the interleaved gate on each qubit of its pair, from the emission table.
+function automatic void gate_ops(input int index, output int first, output int second);
+  int entry;
+  int cores;
+  int flips;
+  int pauli[2];
+  entry = jrb_c2_emit(index >> 4);
+  cores = entry & 3;
+  flips = (index ^ (entry >> 22)) & 15;
+  for (int i = 0; i < 2; i++) begin
+    int x = (flips >> (2 * i + 1)) & 1;
+    int z = (flips >> (2 * i)) & 1;
+    pauli[i] = x ? (z ? 6 : 4) : (z ? 2 : 0);
+  end
+  first = jrb_c1_dec(jrb_c1_mul((entry >> 2) & 31, pauli[0])) >> 12;
+  second = jrb_c1_dec(jrb_c1_mul((entry >> 7) & 31, pauli[1])) >> 12;
+  first += (jrb_c1_dec((entry >> 12) & 31) >> 12) + (cores > 0 ? 2 * cores - 1 : 0);
+  second += (jrb_c1_dec((entry >> 17) & 31) >> 12) + (cores > 0 ? 2 * cores - 1 : 0);
+endfunction
+
+// The queues fill before a shot starts, and the start waits for 16 ops on every qubit. A gate
+// with all its ops on one qubit makes that qubit's queue run ahead of its partner's.
+task automatic test_rb2_ilv_one_sided();
+  cal_t value;
+  job_desc_t job;
+  int best[2];
+  int most[2];
+  value = default_cal();
+  value.dur_x90 = 4;
+  value.dur_x180 = 4;
+  value.dur_cz = 4;
+  value.rep_delay = 128;
+  u_sb.expect_survival = 1;
+  setup(value);
+  clear_errors();
+  most = '{-1, -1};
+  best = '{0, 0};
+  for (int index = 0; index < 11520; index++) begin
+    int first;
+    int second;
+    gate_ops(index, first, second);
+    if (second == 0 && first > most[0]) begin
+      most[0] = first;
+      best[0] = index;
+    end
+    if (first == 0 && second > most[1]) begin
+      most[1] = second;
+      best[1] = index;
+    end
+  end
+  check(most[0] >= 3 && most[1] >= 3, $sformatf(
+        "the most one-sided gates have %0d and %0d ops", most[0], most[1]));
+  for (int side = 0; side < 2; side++) begin
+    $display("[%0d] interleaved C(%0d) plays %0d ops on qubit %0d of its pair and none on the other",
+             cycle, best[side], most[side], side + 1);
+    job = rb2_job(351 + side, 8'h0F, 2, 2, '{1, 3, 30, 200});
+    job.ilv_en = 1;
+    job.ilv_idx = best[side];
+    job.qmap = pair_qmap(side ? '{7, 0, 6, 1, 5, 2, 4, 3} : '{0, 1, 2, 3, 4, 5, 6, 7});
+    push(job);
+    wait_done(400000);
+
+    // many fills from empty queues, each of which must reach the start
+    job = rb2_job(353 + side, 8'h0F, 25, 10, '{12, 20});
+    job.ilv_en = 1;
+    job.ilv_idx = best[side];
+    push(job);
+    wait_done(1500000);
+  end
+  check(u_sb.shots_seen == 2 * (2 * 4 * 2 + 25 * 2 * 10), $sformatf(
+        "%0d shots, expected %0d", u_sb.shots_seen, 2 * (2 * 4 * 2 + 25 * 2 * 10)));
+  rb2_finish(0);
+endtask
