@@ -13,6 +13,9 @@ function automatic job_desc_t rb2_job(input int id, input int unsigned mask, inp
   return job;
 endfunction
 
+// Stall cycles the bench counted before the last reset, which clears AWG_STALLS.
+int rb2_stall_base = 0;
+
 // Every RB2 test ends here: no late op, and no error bit beyond those the test expects.
 task automatic rb2_finish(input logic [31:0] expected_err);
   logic [31:0] value;
@@ -22,8 +25,8 @@ task automatic rb2_finish(input logic [31:0] expected_err);
   check(value == expected_err, $sformatf("ERR 0x%0h at the end, expected 0x%0h", value,
                                          expected_err));
   u_axil.read_ok(REG_AWG_STALLS, value);
-  check(value == u_awg.stall_cycles, $sformatf(
-        "AWG_STALLS %0d, the bench counted %0d", value, u_awg.stall_cycles));
+  check(value == u_awg.stall_cycles - rb2_stall_base, $sformatf(
+        "AWG_STALLS %0d, the bench counted %0d", value, u_awg.stall_cycles - rb2_stall_base));
   check(u_sb.beats_checked > 0 && u_sb.records_checked > 0, "no beat or record was compared");
 endtask
 
@@ -739,5 +742,55 @@ task automatic test_rb2_ilv_one_sided();
   end
   check(u_sb.shots_seen == 2 * (2 * 4 * 2 + 25 * 2 * 10), $sformatf(
         "%0d shots, expected %0d", u_sb.shots_seen, 2 * (2 * 4 * 2 + 25 * 2 * 10)));
+  rb2_finish(0);
+endtask
+
+// RESET UNDER TWO-QUBIT TRAFFIC
+// After each reset the calibration is written again and the next job must play exactly the
+// model's beats, so no pair state may survive the reset.
+task automatic test_rb2_reset();
+  job_desc_t job;
+  int base;
+  u_sb.expect_survival = 1;
+  u_awg.ready_percent  = 90;
+  setup(default_cal());
+
+  // during the gates
+  job = rb2_job(361, 8'h0F, 2, 2, '{40, 80});
+  push(job);
+  `JRB_WAIT_FOR(u_sb.shots_seen >= 3 && u_sb.state == 1 && u_sb.beat_index > 30, 200000)
+  apply_reset(5);
+  rb2_stall_base = u_awg.stall_cycles;
+  write_cal_registers(default_cal());
+  push(rb2_job(362, 8'h0F, 1, 2, '{5, 1}));
+  wait_done(100000);
+
+  // in the readout window, with active reset
+  job = rb2_job(363, 8'h0F, 1, 3, '{10});
+  job.reset_en = 1;
+  base = u_sb.shots_seen;
+  push(job);
+  `JRB_WAIT_FOR(u_sb.shots_seen >= base + 2 && u_plant.win_open && cycle >= u_plant.win_first + 3,
+                100000)
+  apply_reset(3);
+  rb2_stall_base = u_awg.stall_cycles;
+  write_cal_registers(default_cal());
+  push(rb2_job(364, 8'h0F, 1, 1, '{3, 30}));
+  wait_done(100000);
+
+  // in the holdoff, with the next shot issued and its queues filled
+  job = rb2_job(365, 8'h0F, 1, 4, '{25});
+  base = u_sb.shots_seen;
+  push(job);
+  `JRB_WAIT_FOR(u_sb.shots_seen >= base + 2 && u_sb.state == 0 && !u_plant.win_open &&
+                cycle > u_sb.last_end + 100, 100000)
+  apply_reset(4);
+  rb2_stall_base = u_awg.stall_cycles;
+  write_cal_registers(default_cal());
+  job = rb2_job(366, 8'h0F, 2, 2, '{1, 12});
+  job.ilv_en = 1;
+  job.ilv_idx = 6144;
+  push(job);
+  wait_done(200000);
   rb2_finish(0);
 endtask
