@@ -794,3 +794,69 @@ task automatic test_rb2_reset();
   wait_done(200000);
   rb2_finish(0);
 endtask
+
+// RANDOM ABORTS AROUND TWO-QUBIT JOBS
+// Mostly RB2 jobs, with RB1 and ASSIGN2 jobs between them, are pushed and aborted at random
+// times, so the flush meets pair items in every stage.
+function automatic job_desc_t random_abort_job(input int id);
+  job_desc_t job;
+  case ($urandom_range(0, 5))
+    0: begin
+      job = rb_job(id, $urandom_range(1, 255), $urandom_range(1, 3), $urandom_range(1, 2),
+                   $urandom_range(1, 3));
+      for (int i = 0; i < 16; i++) job.len[i] = $urandom_range(1, 12);
+    end
+    1: begin
+      job = rb_job(id, $urandom_range(1, 15), 1, $urandom_range(1, 2), $urandom_range(1, 3));
+      job.mode = 3;
+    end
+    default: begin
+      job = random_rb2_job(id);
+      for (int i = 0; i < int'(job.nlen); i++)
+      if (job.len[i] > 100 && $urandom_range(0, 1)) job.len[i] = $urandom_range(1, 12);
+    end
+  endcase
+  job.reset_en = $urandom_range(0, 1);
+  return job;
+endfunction
+
+task automatic test_rb2_abort_random();
+  job_desc_t job;
+  logic [31:0] status;
+  int rounds;
+  int aborts;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 12;
+  u_sb.expect_survival = 1;
+  setup(short_cal(40, $urandom_range(0, 3), 16));
+  aborts = 0;
+  for (int round = 0; round < rounds; round++) begin
+    int jobs = $urandom_range(1, 5);
+    u_res.ready_percent = $urandom_range(0, 3) == 0 ? 5 : 70;
+    u_awg.ready_percent = $urandom_range(0, 2) == 0 ? 60 : 100;
+    u_awg.cz_hold_max = $urandom_range(0, 1) ? 8 : 0;
+    for (int j = 0; j < jobs; j++) begin
+      u_axil.read_ok(REG_STATUS, status);
+      if (status[3:1] >= 4) begin
+        repeat ($urandom_range(50, 400)) @(posedge clk);
+        continue;
+      end
+      job = random_abort_job($urandom_range(0, 255));
+      if ($urandom_range(0, 7) == 0 && status[STATUS_BUSY] && !status[STATUS_ABORTING]) begin
+        push_with_abort(job);
+        aborts++;
+      end else push(job);
+      repeat ($urandom_range(0, 400)) @(posedge clk);
+      if ($urandom_range(0, 1) == 0) begin
+        abort_when_settled();
+        aborts++;
+      end
+    end
+    u_res.ready_percent = 70;
+    wait_done(400000);
+    check_idle($sformatf("round %0d", round));
+  end
+  $display("[%0d] %0d rounds, %0d aborts", cycle, rounds, aborts);
+  check(aborts > 0, "no abort was drawn");
+  u_axil.read_ok(REG_LATE_OPS, status);
+  check(status == 0, $sformatf("LATE_OPS %0d at the end, expected 0", status));
+endtask
