@@ -104,15 +104,17 @@ module jrb_emit_pair_lane
   assign head  = mem[rd_ptr[PW-1:0]];
   assign pop   = (count != '0) && dec_accept && !flush;
 
-  // Items of the kept shot are the oldest, so a flush keeps a leading run.
+  // The FIFO only holds items of the running shot and the next one, whose ids differ, and
+  // the kept shot's items come first. Counting the matching entries therefore gives the
+  // leading run without a search from the read pointer.
   always_comb begin
-    logic run;
-    run = keep;
-    keep_count = '0;
+    logic [DEPTH-1:0] kept;
+    logic [   PW-1:0] offset;
     for (int k = 0; k < DEPTH; k++) begin
-      run = run && ((PW + 1)'(k) < count) && (mem[PW'(rd_ptr+(PW+1)'(k))].id == keep_id);
-      if (run) keep_count = (PW + 1)'(k + 1);
+      offset  = PW'(k) - rd_ptr[PW-1:0];
+      kept[k] = keep && ({1'b0, offset} < count) && (mem[k].id == keep_id);
     end
+    keep_count = (PW + 1)'($countones(kept));
   end
 
   always_ff @(posedge clk) begin
