@@ -1,10 +1,18 @@
-// Generation bench: randomizer and single-qubit algebra against the reference model.
-module tb_gen;
+// Generation bench: randomizer and the single-qubit or two-qubit algebra against the reference model.
+module tb_gen #(
+    parameter bit PAIRS = 1'b0  // two-qubit RB through jrb_cliff2
+);
   import jrb_pkg::*;
   import jrb_model_dpi::*;
   import jrb_gen_pkg::*;
 
   localparam int unsigned MAX_AHEAD = 3;  // shots issued and not yet finished
+  localparam int unsigned NGROUP = PAIRS ? NPAIR : NQ;
+  localparam mode_e MODE = PAIRS ? MODE_RB2 : MODE_RB1;
+  localparam int unsigned NCLIFF = PAIRS ? NC2 : NC1;
+  localparam logic [NQ-1:0] ALL_GROUPS = NQ'((1 << NGROUP) - 1);
+  // Two-qubit recoveries leave the loop through the inverse and index stages.
+  localparam int unsigned RECOVERY_TAIL = PAIRS ? 2 : 0;
 
   logic clk;
   logic rst_n;
@@ -22,13 +30,23 @@ module tb_gen;
       .idx  (idx_bus.src)
   );
 
-  jrb_cliff1 u_cliff1 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .flush(flush_bus.dst),
-      .idx  (idx_bus.dst),
-      .cliff(cliff_bus.src)
-  );
+  if (PAIRS) begin : g_pairs
+    jrb_cliff2 u_cliff2 (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .flush(flush_bus.dst),
+        .idx  (idx_bus.dst),
+        .cliff(cliff_bus.src)
+    );
+  end else begin : g_single
+    jrb_cliff1 u_cliff1 (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .flush(flush_bus.dst),
+        .idx  (idx_bus.dst),
+        .cliff(cliff_bus.src)
+    );
+  end
 
   initial begin
     clk = 1'b0;
@@ -44,6 +62,7 @@ module tb_gen;
   shot_c pending[NQ][$];  // per group, in order
   int position[NQ];
   longint first_cycle[NQ];
+  longint last_random_cycle[NQ];
   int shots_checked;
   int rate_checked;
   real rate_min;
@@ -70,7 +89,8 @@ module tb_gen;
                                       int length, bit ilv_en, int ilv_idx, logic [63:0] seed);
     shot_c shot = new();
     shot.new_block = new_block;
-    shot.mask      = mask;
+    shot.mode      = MODE;
+    shot.mask      = mask & ALL_GROUPS;
     shot.seq_idx   = seq_idx;
     shot.len_idx   = len_idx;
     shot.length    = length;
@@ -94,14 +114,15 @@ module tb_gen;
       logic [63:0] seed;
       int length;
       int pick;
-      mask = NQ'($urandom);
-      if ($urandom_range(0, 3) == 0) mask = '1;
+      mask = NQ'($urandom) & ALL_GROUPS;
+      if ($urandom_range(0, 3) == 0 || mask == 0) mask = ALL_GROUPS;
       seed = {$urandom, $urandom};
       pick = $urandom_range(0, 9);
       length = pick == 0 ? 1 :
           pick == 1 ? 2 : pick < 4 ? $urandom_range(3, 8) : $urandom_range(1, max_length);
       add_block($urandom_range(1, 3), mask, $urandom_range(0, 255), $urandom_range(0, 15), length,
-                $urandom_range(0, 1), $urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, 23), seed);
+                $urandom_range(0, 1), $urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, NCLIFF - 1),
+                seed);
     end
   endtask
 
@@ -129,7 +150,7 @@ module tb_gen;
         rcmd_bus.valid         <= 1'b1;
         rcmd_bus.cmd.shot_id   <= SHOTID_W'(shot.id);
         rcmd_bus.cmd.new_block <= shot.new_block;
-        rcmd_bus.cmd.mode      <= MODE_RB1;
+        rcmd_bus.cmd.mode      <= shot.mode;
         rcmd_bus.cmd.mask      <= shot.mask;
         rcmd_bus.cmd.seed      <= shot.seed;
         rcmd_bus.cmd.seq_idx   <= SEQ_W'(shot.seq_idx);
@@ -201,6 +222,7 @@ module tb_gen;
              shot.ilv_en
              ));
       end
+      last_random_cycle[g] = cycle;
       position[g]++;
     end else begin
       if (!item.last || item.ilv || int'(item.idx) != shot.recovery[g]) begin
@@ -216,14 +238,22 @@ module tb_gen;
       end
       if (measure_rate) begin
         longint span = cycle - first_cycle[g] + 1;
+        longint random_span = last_random_cycle[g] - first_cycle[g] + 1;
+        real rate = real'(shot.length + 1) / real'(span - RECOVERY_TAIL);
         $display(
-            "rate: group %0d shot %0d ilv %0d G %0d: %0d Cliffords in %0d cycles, %0.4f per cycle",
-            g, shot.id, shot.ilv_en, shot.ilv_idx, shot.length + 1, span,
-            real'(shot.length + 1) / real'(span));
-        if (span > shot.length + 1) fail($sformatf("group %0d below one Clifford a cycle", g));
-        if (real'(shot.length + 1) / real'(span) < rate_min) begin
-          rate_min = real'(shot.length + 1) / real'(span);
-        end
+            "rate: group %0d shot %0d ilv %0d G %0d: %0d Cliffords in %0d cycles, %0.4f per cycle without the %0d-cycle recovery tail",
+            g, shot.id, shot.ilv_en, shot.ilv_idx, shot.length + 1, span, rate, RECOVERY_TAIL);
+        if (random_span > shot.length)
+          fail($sformatf(
+               "group %0d: %0d random Cliffords took %0d cycles", g, shot.length, random_span));
+        if (span > shot.length + 1 + RECOVERY_TAIL)
+          fail($sformatf(
+               "group %0d: recovery %0d cycles after the first Clifford, expected %0d",
+               g,
+               span - 1,
+               shot.length + RECOVERY_TAIL
+               ));
+        if (rate < rate_min) rate_min = rate;
         rate_checked++;
       end
       shot.done[g] = 1'b1;
@@ -354,10 +384,10 @@ module tb_gen;
       "rate": begin
         measure_rate = 1'b1;
         add_block(2, '1, 3, 1, LEN_MAX, 1'b0, 0, 64'h0123_4567_89ab_cdef);
-        add_block(2, '1, 3, 2, LEN_MAX, 1'b1, 17, 64'h0123_4567_89ab_cdef);
+        add_block(2, '1, 3, 2, LEN_MAX, 1'b1, PAIRS ? 9021 : 17, 64'h0123_4567_89ab_cdef);
         add_block(1, '1, 4, 0, LEN_MAX, 1'b1, 0, 64'hfedc_ba98_7654_3210);
         drain(80000);
-        if (rate_checked != 5 * NQ) fail($sformatf("%0d rates measured", rate_checked));
+        if (rate_checked != 5 * NGROUP) fail($sformatf("%0d rates measured", rate_checked));
         $display("rate: lowest %0.4f Cliffords a cycle over %0d sequences of %0d", rate_min,
                  rate_checked, LEN_MAX);
       end
@@ -366,7 +396,7 @@ module tb_gen;
         credit_pct = 40;
         valid_pct = 60;
         add_block(1, '1, 0, 0, 1, 1'b0, 0, 64'h0);
-        add_block(2, 8'hA5, 255, 15, LEN_MAX, 1'b1, 23, 64'hffff_ffff_ffff_ffff);
+        add_block(2, 8'hA5, 255, 15, LEN_MAX, 1'b1, NCLIFF - 1, 64'hffff_ffff_ffff_ffff);
         add_random_blocks(40, 300);
         drain(400000);
       end

@@ -29,3 +29,18 @@ gen_reset_TOP := tb_gen
 gen_reset_DUT := jrb_cliff1
 gen_reset_SEED := 5
 gen_reset_ARGS := $(GEN_ARGS) +test=reset
+
+# TWO-QUBIT RB THROUGH THE RANDOMIZER
+GEN2_ARGS := $(GEN_ARGS) -f dv/gen/gen2.f
+
+TESTS += gen_rate2
+gen_rate2_TOP := tb_gen2
+gen_rate2_DUT := jrb_rand
+gen_rate2_SEED := 6
+gen_rate2_ARGS := $(GEN2_ARGS) +test=rate
+
+TESTS += gen_mixed2
+gen_mixed2_TOP := tb_gen2
+gen_mixed2_DUT := jrb_cliff2
+gen_mixed2_SEED := 7
+gen_mixed2_ARGS := $(GEN2_ARGS) +test=mixed
