@@ -514,3 +514,41 @@ int c2_expand(int idx, int *pending, nat_t *out1, int *n1, nat_t *out2, int *n2)
   *n2 += c1_expand(b2, &pending[1], out2 + *n2);
   return n;
 }
+
+/* NATIVE OPS ON A PACKED TABLEAU */
+
+int jrb_tab_identity(void)
+{
+  tab_t t = tab_identity();
+  return tab_pack(&t);
+}
+
+int jrb_tab_apply(int packed, int qubit, int op, int vz)
+{
+  tab_t t = tab_unpack(packed);
+  tab_t z = tab_rz(vz & 3, qubit ? 1 : 0);
+  t = tab_compose(&z, &t);
+  if (op == OP_X90 || op == OP_Y90 || op == OP_X180 || op == OP_CZ) {
+    tab_t g = tab_native(op, qubit ? 1 : 0);
+    t = tab_compose(&g, &t);
+  }
+  return tab_pack(&t);
+}
+
+int jrb_c2_dec(int idx, int qubit)
+{
+  nat_t l1[16], l2[16];
+  int n1, n2;
+  int pending[2] = {0, 0};
+  if (idx < 0 || idx >= 11520)
+    return -1;
+  c2_expand(idx, pending, l1, &n1, l2, &n2);
+  const nat_t *list = qubit ? l2 : l1;
+  int n = qubit ? n2 : n1;
+  if (n > 9)
+    return -1;
+  int packed = n;
+  for (int i = 0; i < n; i++)
+    packed |= (list[i].op & 7) << (4 + 3 * i);
+  return packed;
+}

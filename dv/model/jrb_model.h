@@ -20,6 +20,11 @@ int jrb_c2_inv(int a);                  /* index of C(a)^-1 */
 int jrb_c2_to_tab(int idx);             /* tableau: [15:0] columns c1..c4, [19:16] signs r1..r4; -1 if idx is out of range */
 int jrb_c2_from_tab(int tab);           /* index of a tableau packed as jrb_c2_to_tab; -1 if not symplectic */
 int jrb_c2_emit(int s);                 /* emission entry of symplectic rank s: [1:0] n, [6:2] a1, [11:7] b1, [16:12] a2, [21:17] b2, [25:22] r_t */
+int jrb_c2_dec(int idx, int qubit);    /* ops of qubit 0 or 1 in play order: [3:0] count, op i in [6+3i:4+3i]; -1 if idx is out of range */
+
+/* NATIVE OPS ON A PACKED TABLEAU (packed as jrb_c2_to_tab, single-qubit ops on qubit 0 or 1) */
+int jrb_tab_identity(void);
+int jrb_tab_apply(int tab, int qubit, int op, int vz); /* virtual Z of vz quarter turns, then op, after tab */
 
 /* RANDOM NUMBERS */
 void jrb_block_state(unsigned int seed_lo, unsigned int seed_hi, int group, int len_idx, int seq_idx,

@@ -19,6 +19,19 @@ package jrb_model_dpi;
   import "DPI-C" function int jrb_c2_to_tab(input int idx);
   import "DPI-C" function int jrb_c2_from_tab(input int tab);
   import "DPI-C" function int jrb_c2_emit(input int s);
+  import "DPI-C" function int jrb_c2_dec(
+    input int idx,
+    input int qubit
+  );
+
+  // NATIVE OPS ON A PACKED TABLEAU
+  import "DPI-C" function int jrb_tab_identity();
+  import "DPI-C" function int jrb_tab_apply(
+    input int tab,
+    input int qubit,
+    input int op,
+    input int vz
+  );
 
   // RANDOM NUMBERS
   import "DPI-C" function void jrb_block_state(

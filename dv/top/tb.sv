@@ -137,6 +137,17 @@ module tb;
       .tlast (m_axis_awg_tlast)
   );
 
+  jrb_tb_ident u_ident (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .tvalid(m_axis_awg_tvalid),
+      .tready(m_axis_awg_tready),
+      .tdata (m_axis_awg_tdata),
+      .tuser (m_axis_awg_tuser),
+      .tlast (m_axis_awg_tlast)
+  );
+
   jrb_plant u_plant (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -640,7 +651,8 @@ module tb;
 
   task automatic report();
     int errors;
-    errors = test_errors + u_sb.errors + u_axil.errors + u_res.errors + u_plant.errors;
+    errors = test_errors + u_sb.errors + u_axil.errors + u_res.errors + u_plant.errors +
+        u_ident.errors;
     $display(
         "%s: %0d shots (%0d valid, %0d all ground), %0d reset beats, %0d beats and %0d record beats checked",
         test_name, u_sb.shots_seen, u_sb.shots_valid, u_sb.shots_survived_all,
@@ -649,6 +661,9 @@ module tb;
         "%s: %0d records, %0d AWG packets, %0d stall cycles, %0d plant gates, %0d injected errors, %0d cycles",
         test_name, u_res.records, u_awg.packets, u_awg.stall_cycles, u_plant.gates(),
         u_plant.injected(), cycle);
+    $display("%s: %0d RB shots, %0d groups (%0d pairs) compose to the identity on the AWG port",
+             test_name, u_ident.shots_checked, u_ident.groups_checked,
+             u_ident.pair_groups_checked);
     if (u_sb.feedback_max >= 0)
       $display(
           "%s: feedback latency, last window beat to reset beat: %0d to %0d cycles",
