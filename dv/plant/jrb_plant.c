@@ -402,6 +402,27 @@ double jrb_plant_margin(int q, int beats) {
   return noise > 0.0 ? 0.5 * dist / noise : 1e9;
 }
 
+/* EXTRA ERROR ON THE INTERLEAVED GATE */
+/* One more depolarizing error, on a qubit or on a pair, for an op that the
+   testbench marks as part of the interleaved gate. */
+static long extra_injected;
+
+void jrb_plant_extra1(int q, double rate) {
+  if (rng_uniform() >= rate) return;
+  extra_injected++;
+  pauli(q & 7, 1 + (int)(rng_next() % 3));
+}
+
+void jrb_plant_extra2(int a, int b, double rate) {
+  if (rng_uniform() >= rate) return;
+  extra_injected++;
+  int which = 1 + (int)(rng_next() % 15);
+  if (which & 3) pauli(a & 7, which & 3);
+  if (which >> 2) pauli(b & 7, which >> 2);
+}
+
+long jrb_plant_extra_errors(void) { return extra_injected; }
+
 #ifdef __cplusplus
 }
 #endif

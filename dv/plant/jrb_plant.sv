@@ -63,6 +63,16 @@ module jrb_plant
   );
   import "DPI-C" function longint jrb_plant_gates();
   import "DPI-C" function longint jrb_plant_errors();
+  import "DPI-C" function void jrb_plant_extra1(
+    input int  q,
+    input real rate
+  );
+  import "DPI-C" function void jrb_plant_extra2(
+    input int  a,
+    input int  b,
+    input real rate
+  );
+  import "DPI-C" function longint jrb_plant_extra_errors();
 
   // SETTINGS
   int unsigned ro_delay = 64;
@@ -76,6 +86,19 @@ module jrb_plant
   int gap_window = -1;  // window number with one missing beat
   int gap_beat;
   int gap_percent;  // chance of one missing beat at a random place in a window
+
+  // EXTRA ERROR ON THE INTERLEAVED GATE
+  // The plant walks its own copy of the job and marks, per physical qubit, the op ordinals of
+  // the shot that belong to the interleaved gate.
+  real extra_rate;  // 0 turns the extra error off
+  chandle extra_job;
+  int extra_mode;
+  int extra_mask;
+  int unsigned extra_qmap;
+  int extra_ops[8][$];  // marked op ordinals of the shot, in order
+  int extra_partner[8];  // the pair's other qubit, or -1 for a single-qubit error
+  int op_count[8];
+  int extra_marked;  // marked ops played
 
   // WINDOW STATE
   bit win_open;
@@ -144,8 +167,11 @@ module jrb_plant
     abort_seen_cycle = -1;
     register_defaults();
     foreach (weight_known[q, n]) weight_known[q][n] = 0;
-    capture_beats  = 0;
+    capture_beats = 0;
     capture_window = -1;
+    extra_rate = 0.0;
+    extra_job = null;
+    extra_marked = 0;
     if (!jrb_plant_selftest()) begin
       $error("plant: tableau self-test failed");
       errors++;
@@ -186,6 +212,21 @@ module jrb_plant
 
   function automatic void set_rate(input real rate);
     jrb_plant_set_rate(rate);
+  endfunction
+
+  // The job must be a fresh model copy of the next job to run, which the plant then owns.
+  function automatic void set_extra(input chandle job, input int mode, input int mask,
+                                    input int unsigned qmap, input real rate);
+    if (extra_job != null) jrb_job_free(extra_job);
+    extra_job  = job;
+    extra_mode = mode;
+    extra_mask = mask;
+    extra_qmap = qmap;
+    extra_rate = rate;
+  endfunction
+
+  function automatic longint extra_injected();
+    return jrb_plant_extra_errors();
   endfunction
 
   function automatic void discard();
@@ -300,9 +341,88 @@ module jrb_plant
     return 0;
   endfunction
 
+  // EXTRA ERROR MARKS
+  function automatic int ops_of(input int idx, input int qubit);
+    int decomposition;
+    if (extra_mode == 0) begin
+      decomposition = jrb_c1_dec(idx);
+      return qubit == 0 ? decomposition[13:12] : 0;
+    end
+    decomposition = jrb_c2_dec(idx, qubit);
+    return decomposition[3:0];
+  endfunction
+
+  // Every second Clifford of an interleaved shot is the gate. Its first op on the first qubit
+  // that has one is marked, which is enough because a depolarizing error commutes with every
+  // gate on its qubits.
+  function automatic void plan_extra();
+    foreach (op_count[q]) begin
+      if (extra_ops[q].size() != 0) begin
+        $error("plant: %0d marked ops of qubit %0d not played in the last shot",
+               extra_ops[q].size(), q);
+        errors++;
+      end
+      op_count[q] = 0;
+      extra_ops[q].delete();
+      extra_partner[q] = -1;
+    end
+    if (extra_job == null || extra_rate <= 0.0) return;
+    if (!jrb_job_next_shot(extra_job)) begin
+      $error("plant: shot started after the marked job's last shot");
+      errors++;
+      return;
+    end
+    for (int g = 0; g < (extra_mode == 1 ? 4 : 8); g++) begin
+      int qubit  [2];
+      int count  [2];
+      int ncliff;
+      if (!extra_mask[g]) continue;
+      qubit[0] = extra_mode == 1 ? (extra_qmap >> (6 * g)) & 7 : (extra_qmap >> (3 * g)) & 7;
+      qubit[1] = extra_mode == 1 ? (extra_qmap >> (6 * g + 3)) & 7 : -1;
+      count = '{0, 0};
+      ncliff = jrb_shot_ncliff(extra_job, g);
+      for (int i = 0; i < ncliff; i++) begin
+        int idx = jrb_shot_cliff(extra_job, g, i);
+        int ops[2];
+        ops[0] = ops_of(idx, 0);
+        ops[1] = extra_mode == 1 ? ops_of(idx, 1) : 0;
+        if (i % 2 == 1 && i < ncliff - 1) begin
+          int side = ops[0] > 0 ? 0 : ops[1] > 0 ? 1 : -1;
+          if (side < 0) begin
+            $error("plant: the interleaved gate C(%0d) has no op to mark", idx);
+            errors++;
+          end else begin
+            extra_ops[qubit[side]].push_back(count[side]);
+            extra_partner[qubit[side]] = qubit[1-side];
+          end
+        end
+        count[0] += ops[0];
+        count[1] += ops[1];
+      end
+    end
+  endfunction
+
+  function automatic void extra_step(input logic [63:0] data);
+    for (int q = 0; q < 8; q++) begin
+      int op = int'(data[8*q+:3]);
+      if (op < 1 || op > 4) continue;
+      if (extra_ops[q].size() != 0 && extra_ops[q][0] == op_count[q]) begin
+        void'(extra_ops[q].pop_front());
+        extra_marked++;
+        if (extra_partner[q] < 0) jrb_plant_extra1(q, extra_rate);
+        else jrb_plant_extra2(q, extra_partner[q], extra_rate);
+      end
+      op_count[q]++;
+    end
+  endfunction
+
   function automatic int apply_beat();
+    int result;
     if (awg_tuser && cycle - last_end >= relax_cycles) jrb_plant_ground();
-    return jrb_plant_beat(awg_tdata[31:0], awg_tdata[63:32]);
+    if (awg_tuser) plan_extra();
+    result = jrb_plant_beat(awg_tdata[31:0], awg_tdata[63:32]);
+    extra_step(awg_tdata);
+    return result;
   endfunction
 
   function automatic void window_step();

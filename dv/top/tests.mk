@@ -55,3 +55,12 @@ long:
 	  [ "$$(cat $(BUILD)/test/$$t.result 2>/dev/null)" = pass ] || { fail=$$((fail+1)); echo "failed: $$t"; }; \
 	done; \
 	echo "$$(( $(words $(LONG_TESTS)) - fail )) passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# DECAY AND INTERLEAVED-RB FITS
+FIT_TESTS := top_rb2_decay top_irb1_extra top_irb2_cz
+TESTS += $(FIT_TESTS)
+$(foreach t,$(FIT_TESTS),$(eval $(t)_TOP := tb))
+$(foreach t,$(FIT_TESTS),$(eval $(t)_DUT := jrb_top))
+$(foreach t,$(FIT_TESTS),$(eval $(t)_SEED := 1))
+$(foreach t,$(FIT_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t) \
+  +RECORD_DUMP=$$(BUILD)/test/$(t).records +WATCHDOG=40000000))
