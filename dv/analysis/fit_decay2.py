@@ -123,7 +123,7 @@ def main():
     if len(jobs) != 1:
         raise ValueError(f"{len(jobs)} two-qubit reference jobs in the dump")
     job = jobs[0]["job"]
-    lengths, survived, shots = survival_by_length(dump["records"].get(job, []))
+    lengths, survived, shots = survival_by_length(dump["records"].get(job & 0xFF, []))
     a, p, b, p_error, survival = fit(lengths, survived, shots, 4)
 
     for m, s, n in zip(lengths, survival, shots):

@@ -21,7 +21,7 @@ def infidelity(decay, dimension):
 
 
 def decay_of(dump, job):
-    lengths, survived, shots = survival_by_length(dump["records"].get(job["job"], []))
+    lengths, survived, shots = survival_by_length(dump["records"].get(job["job"] & 0xFF, []))
     dimension = 4 if job["mode"] == 1 else 2
     a, p, b, p_error, survival = fit(lengths, survived, shots, dimension)
     kind = "interleaved" if job["ilv"] else "reference"

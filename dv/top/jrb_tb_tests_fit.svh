@@ -210,7 +210,7 @@ task automatic test_irb2_cz();
   u_plant.set_rate(rate);
   check(c2_gates(C2_CZ) == 1 && c2_op_count(C2_CZ, 0, OP_CODE_CZ) == 1, $sformatf(
         "C(%0d) is not played as a lone CZ", C2_CZ));
-  job = rb_job(261, 4'hF, 1, 120, 50);
+  job = rb_job(245, 4'hF, 1, 120, 50);
   job.mode = 1;
   job.qmap = FIT_PAIR_QMAP;
   job.ilv_en = 1;
