@@ -137,8 +137,9 @@ def main():
     recovered = rate_from_decay(p, classes)
     deviation = recovered / rate - 1.0
     print(f"fit: A = {a:.4f}, B = {b:.4f}, p_c = {p:.5f} +- {p_error:.5f}")
-    print(f"plant rate {rate:.5f} per gate gives p_c = {expected:.5f}, the mean of "
-          f"(1 - 16r/15)^N over the Cliffords' native gate counts N")
+    print(f"plant rate {rate:.5f} per gate: every gate error twirls to 1 - 16r/15 = "
+          f"{gate_decay(rate):.5f}, so p_c = {expected:.5f}, the mean of (1 - 16r/15)^N over "
+          f"the native gate counts N of the 11,520 Cliffords")
     print(f"recovered rate {recovered:.5f} per gate, {100.0 * deviation:+.1f}% from the plant")
     if abs(deviation) <= TOLERANCE:
         print("TEST PASSED: fit_decay2")

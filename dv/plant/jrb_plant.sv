@@ -234,6 +234,7 @@ module jrb_plant
   function automatic void discard();
     win_open   = 0;
     meas_early = 0;
+    foreach (extra_ops[q]) extra_ops[q].delete();
     jrb_plant_ground();
   endfunction
 

@@ -3,10 +3,11 @@
 // scripts in dv/analysis need, to the file named by +RECORD_DUMP.
 
 localparam int C2_CZ = 6144;  // the two-qubit Clifford that is a lone CZ
+localparam int C2_CZ_TABLEAU = 'h08629;  // X1 to X1 Z2, X2 to Z1 X2, signs 0
 localparam int C1_X90 = 16;
 localparam int OP_CODE_CZ = 4;
 
-// Pairs (3, 6), (0, 5), (7, 1) and (2, 4), so no pair sits on neighboring tones.
+// pairs (3, 6), (0, 5), (7, 1) and (2, 4)
 localparam int unsigned FIT_PAIR_QMAP = {3'd4, 3'd2, 3'd1, 3'd7, 3'd5, 3'd0, 3'd6, 3'd3};
 
 function automatic cal_t fit_cal();
@@ -57,14 +58,14 @@ task automatic dump_gate_classes();
     int cz = c2_op_count(idx, 0, OP_CODE_CZ);
     int first = jrb_c2_dec(idx, 0);
     int second = jrb_c2_dec(idx, 1);
-    check(cz == c2_op_count(idx, 1, OP_CODE_CZ), $sformatf("C(%0d): CZ counts differ by qubit", idx
-          ));
-    count[(first[3:0]-cz)*256+(second[3:0]-cz)*16+cz]++;
+    int key = (first[3:0] - cz) * 256 + (second[3:0] - cz) * 16 + cz;
+    check(cz == c2_op_count(idx, 1, OP_CODE_CZ), $sformatf("C(%0d): CZ counts differ", idx));
+    count[key]++;
   end
-  foreach (count[key])
-    $fdisplay(
-        u_res.dump_fd, "class %0d %0d %0d %0d", key / 256, (key / 16) % 16, key % 16, count[key]
-    );
+  foreach (count[key]) begin
+    $fdisplay(u_res.dump_fd, "class %0d %0d %0d %0d", key / 256, (key / 16) % 16, key % 16,
+              count[key]);
+  end
 endtask
 
 // Native gates each pair plays in every block, so the fit can tell the draw of sequences from
@@ -78,11 +79,12 @@ task automatic dump_block_gates();
     if (u_res.dump_fd == 0 || jrb_shot_num(u_sb.current.model) != 0) continue;
     for (int p = 0; p < 4; p++) begin
       int gates = 0;
+      int length;
       if (!u_sb.current.desc.mask[p]) continue;
       for (int i = 0; i < jrb_shot_ncliff(u_sb.current.model, p); i++)
       gates += c2_gates(jrb_shot_cliff(u_sb.current.model, p, i));
-      $fdisplay(u_res.dump_fd, "gates %0d %0d %0d %0d", u_sb.current.desc.job_id, jrb_shot_length(
-                u_sb.current.model), p, gates);
+      length = jrb_shot_length(u_sb.current.model);
+      $fdisplay(u_res.dump_fd, "gates %0d %0d %0d %0d", u_sb.current.desc.job_id, length, p, gates);
     end
   end
 endtask
@@ -112,25 +114,17 @@ task automatic run_fit_job(input job_desc_t job, input int lengths[$], input rea
                            input longint limit);
   longint marked_before = u_plant.extra_marked;
   longint expected_marks = 0;
+  int gates;
   job.nlen = lengths.size();
   foreach (lengths[i]) begin
     job.len[i] = lengths[i];
     expected_marks += longint'(lengths[i]) * job.nseq * job.shots * $countones(job.mask);
   end
-  if (u_res.dump_fd != 0)
-    $fdisplay(
-        u_res.dump_fd,
-        "job %0d mode %0d ilv %0d gate %0d gates %0d",
-        job.job_id,
-        job.mode,
-        job.ilv_en,
-        job.ilv_idx,
-        job.mode == 1 ? c2_gates(
-            job.ilv_idx
-        ) : c1_pulses(
-            job.ilv_idx
-        )
-    );
+  gates = job.mode == 1 ? c2_gates(job.ilv_idx) : c1_pulses(job.ilv_idx);
+  if (u_res.dump_fd != 0) begin
+    $fdisplay(u_res.dump_fd, "job %0d mode %0d ilv %0d gate %0d gates %0d", job.job_id, job.mode,
+              job.ilv_en, job.ilv_idx, gates);
+  end
   if (extra > 0.0)
     u_plant.set_extra(job_copy(job), int'(job.mode), int'(job.mask), job.qmap, extra);
   else u_plant.set_extra(null, 0, 0, 0, 0.0);
@@ -208,6 +202,7 @@ task automatic test_irb2_cz();
   setup(fit_cal());
   open_record_dump(rate, extra);
   u_plant.set_rate(rate);
+  check(jrb_c2_to_tab(C2_CZ) == C2_CZ_TABLEAU, $sformatf("C(%0d) is not the CZ", C2_CZ));
   check(c2_gates(C2_CZ) == 1 && c2_op_count(C2_CZ, 0, OP_CODE_CZ) == 1, $sformatf(
         "C(%0d) is not played as a lone CZ", C2_CZ));
   job = rb_job(245, 4'hF, 1, 120, 50);
