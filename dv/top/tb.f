@@ -1,5 +1,6 @@
 -f rtl/jrb_top.f
 rtl/chk/jrb_cliff1_chk.sv
+rtl/chk/jrb_cliff2_chk.sv
 rtl/chk/jrb_ctrl_chk.sv
 rtl/chk/jrb_demod_chk.sv
 rtl/chk/jrb_disc_chk.sv
