@@ -60,6 +60,7 @@ module jrb_tb_axil (
   end
 
   task automatic fail(input string what);
+    /*verilator no_inline_task*/
     $error("axil: %s", what);
     errors++;
     if (errors > 20) begin
@@ -72,6 +73,7 @@ module jrb_tb_axil (
   // Presents AW and W together or one ahead of the other by a few cycles.
   task automatic write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
                        output logic [1:0] resp);
+    /*verilator no_inline_task*/
     int aw_lag;
     int w_lag;
     int waited;
@@ -139,6 +141,7 @@ module jrb_tb_axil (
   task automatic write_overlapped(input logic [15:0] first_addr, input logic [31:0] first_data,
                                   input logic [15:0] second_addr, input logic [31:0] second_data,
                                   output logic [1:0] first_resp, output logic [1:0] second_resp);
+    /*verilator no_inline_task*/
     int waited;
     int responses;
     @(negedge clk);
@@ -204,6 +207,7 @@ module jrb_tb_axil (
   endtask
 
   task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    /*verilator no_inline_task*/
     int waited;
     if (immediate > 0) immediate--;
     else @(negedge clk);
@@ -236,6 +240,7 @@ module jrb_tb_axil (
 
   // CHECKED ACCESSES
   task automatic write_ok(input logic [15:0] addr, input logic [31:0] data);
+    /*verilator no_inline_task*/
     logic [1:0] resp;
     write(addr, data, 4'hF, resp);
     if (resp !== 2'd0)
@@ -244,6 +249,7 @@ module jrb_tb_axil (
 
   task automatic write_expect(input logic [15:0] addr, input logic [31:0] data,
                               input logic [1:0] expected);
+    /*verilator no_inline_task*/
     logic [1:0] resp;
     write(addr, data, 4'hF, resp);
     if (resp !== expected)
@@ -251,6 +257,7 @@ module jrb_tb_axil (
   endtask
 
   task automatic read_ok(input logic [15:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
     logic [1:0] resp;
     read(addr, data, resp);
     if (resp !== 2'd0) fail($sformatf("read 0x%0h answered %0d, expected OKAY", addr, resp));
@@ -258,6 +265,7 @@ module jrb_tb_axil (
 
   task automatic read_expect(input logic [15:0] addr, input logic [31:0] expected,
                              input logic [1:0] expected_resp);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     logic [ 1:0] resp;
     read(addr, data, resp);
@@ -269,6 +277,7 @@ module jrb_tb_axil (
 
   // Drops every request at once, for a reset in mid-access.
   task automatic idle();
+    /*verilator no_inline_task*/
     awvalid = 0;
     wvalid  = 0;
     bready  = 0;

@@ -207,6 +207,7 @@ module tb;
   int unsigned        seed;
 
   function automatic void check(input bit condition, input string what);
+    /*verilator no_inline_task*/
     checks++;
     if (!condition) begin
       $error("test: cycle %0d: %s", cycle, what);
@@ -216,6 +217,7 @@ module tb;
 
   // RESET
   task automatic apply_reset(input int cycles);
+    /*verilator no_inline_task*/
     @(negedge clk);
     rst_n = 0;
     u_axil.idle();
@@ -228,6 +230,7 @@ module tb;
 
   // CALIBRATION
   function automatic cal_t default_cal();
+    /*verilator no_inline_task*/
     cal_t value;
     value.dur_x90 = 4;
     value.dur_x180 = 6;
@@ -241,12 +244,14 @@ module tb;
 
   // Tone q sits on an exact bin of the window, so the tones do not leak into each other.
   function automatic int unsigned tone_ftw(input int q, input int unsigned beats);
+    /*verilator no_inline_task*/
     real cycles_per_sample;
     cycles_per_sample = real'(5 + 7 * q) / real'(6 * beats);
     return int'(longint'(cycles_per_sample * 4294967296.0));
   endfunction
 
   task automatic write_cal_registers(input cal_t value);
+    /*verilator no_inline_task*/
     int coef;
     int thresh;
     u_axil.write_ok(REG_REP_DELAY, value.rep_delay);
@@ -274,18 +279,21 @@ module tb;
   endtask
 
   task automatic write_weight(input int q, input int n, input logic [31:0] value);
+    /*verilator no_inline_task*/
     u_axil.write_ok(REG_WEIGHT0 + 16'(32'h1000 * q + 4 * n), value);
     weight_shadow[q][n] = value;
     weight_known[q][n]  = 1;
   endtask
 
   task automatic write_weights(input int unsigned beats);
+    /*verilator no_inline_task*/
     for (int q = 0; q < 8; q++)
       for (int n = 0; n < int'(beats); n++) write_weight(q, n, 32'h0000_7FFF);
   endtask
 
   // Moves one tone to another FTW and phase, with a new discriminator line for it.
   task automatic set_tone_reg(input int q, input int unsigned ftw, input int unsigned phase);
+    /*verilator no_inline_task*/
     int coef;
     int thresh;
     u_plant.set_tone(q, ftw, phase);
@@ -300,6 +308,7 @@ module tb;
 
   // READOUT REGISTERS AGAINST THE MODEL
   task automatic read_iq(input int q, output longint i_value, output longint q_value);
+    /*verilator no_inline_task*/
     logic [31:0] lo;
     logic [31:0] hi;
     logic signed [39:0] value;
@@ -316,6 +325,7 @@ module tb;
   endtask
 
   function automatic int sample_of(input logic [71:0] beat, input int k);
+    /*verilator no_inline_task*/
     logic signed [11:0] x;
     x = beat[12*k+:12];
     return int'(x);
@@ -323,6 +333,7 @@ module tb;
 
   // Integrates the plant's last captured window in the model for tone q.
   function automatic void model_iq(input int q, output real i_value, output real q_value);
+    /*verilator no_inline_task*/
     chandle dm;
     logic [71:0] beat;
     logic signed [15:0] wi;
@@ -343,6 +354,7 @@ module tb;
 
   // Compares RO_I and RO_Q of the tones in the mask with the model, after the window has closed.
   task automatic check_window_iq(input logic [7:0] tones, input string label);
+    /*verilator no_inline_task*/
     real    full_scale;
     real    model_i[8];
     real    model_q[8];
@@ -401,6 +413,7 @@ module tb;
   endtask
 
   task automatic setup(input cal_t value);
+    /*verilator no_inline_task*/
     write_cal_registers(value);
     write_weights(value.ro_beats);
     $display("[%0d] calibrated: readout margin %.1f sigma on tone 0", cycle, u_plant.margin(0));
@@ -408,6 +421,7 @@ module tb;
 
   // JOBS
   task automatic stage(input job_desc_t job);
+    /*verilator no_inline_task*/
     u_axil.write_ok(REG_JOB_MODE, job_mode_word(job));
     u_axil.write_ok(REG_JOB_ILV, job.ilv_idx);
     u_axil.write_ok(REG_JOB_QMAP, job.qmap);
@@ -420,6 +434,7 @@ module tb;
   endtask
 
   task automatic push_only(input job_desc_t job, input logic [1:0] expected);
+    /*verilator no_inline_task*/
     logic [1:0] resp;
     u_axil.write(REG_CTRL, 32'h1, 4'h1, resp);
     check(resp === expected, $sformatf(
@@ -428,11 +443,13 @@ module tb;
   endtask
 
   task automatic push(input job_desc_t job);
+    /*verilator no_inline_task*/
     stage(job);
     push_only(job, RESP_OKAY);
   endtask
 
   task automatic abort();
+    /*verilator no_inline_task*/
     logic [1:0] resp;
     u_axil.write(REG_CTRL, 32'h2, 4'h1, resp);
     check(resp === RESP_OKAY, $sformatf("ABORT answered %0d", resp));
@@ -448,6 +465,7 @@ module tb;
 
   // Waits for every known job to finish and for every expected record.
   task automatic wait_done(input longint limit);
+    /*verilator no_inline_task*/
     longint start = cycle;
     logic [31:0] status;
     while (!(u_sb.idle() && u_sb.expected_records.size() == 0) && cycle - start < limit)
@@ -460,6 +478,7 @@ module tb;
   endtask
 
   task automatic wait_state(input int wanted, input int min_beats, input longint limit);
+    /*verilator no_inline_task*/
     longint start = cycle;
     while (!(u_sb.state == wanted && u_sb.beat_index >= min_beats) && cycle - start < limit)
       @(posedge clk);
@@ -467,11 +486,13 @@ module tb;
   endtask
 
   task automatic clear_errors();
+    /*verilator no_inline_task*/
     u_axil.write_ok(REG_ERR, 32'hFFFF_FFFF);
     u_axil.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   endtask
 
   task automatic expect_err(input int bit_index, input string what);
+    /*verilator no_inline_task*/
     logic [31:0] err;
     u_axil.read_ok(REG_ERR, err);
     check(err == (32'h1 << bit_index), $sformatf(
@@ -481,6 +502,7 @@ module tb;
 
   function automatic job_desc_t rb_job(input int id, input int unsigned mask, input int nlen,
                                        input int nseq, input int shots);
+    /*verilator no_inline_task*/
     job_desc_t job = default_job();
     job.job_id = id;
     job.mask = mask;
@@ -498,6 +520,7 @@ module tb;
   import "DPI-C" function int unsigned jrb_tb_header_value(input int i);
 
   function automatic void check_header();
+    /*verilator no_inline_task*/
     int unsigned expected[$] = '{
         REG_ID,
         REG_VERSION,
@@ -588,12 +611,19 @@ module tb;
 
   // Ends a test that cannot go on.
   task automatic bail(input string why);
+    /*verilator no_inline_task*/
     $display("[%0d] stopping the test: %s", cycle, why);
     u_sb.final_check();
     report();
     $finish;
   endtask
 
+  // TESTS
+  // Every task of the test files begins with the no_inline_task metacomment. Each then becomes
+  // a function of its own in the Verilator model instead of being inlined into run_test, which
+  // kept the model from building at its default optimization. Their functions stay inline,
+  // because some array arguments of an out-of-line function give C++ that does not compile
+  // (dv/tests/cases/vl_cond_array_arg.sv).
   `include "jrb_tb_tests.svh"
   `include "jrb_tb_tests_review.svh"
   `include "jrb_tb_tests_abort.svh"
@@ -626,6 +656,7 @@ module tb;
 
   // The last line of a dump says whether the run that wrote it passed.
   function automatic void close_dumps(input bit passed);
+    /*verilator no_inline_task*/
     if (demod_fd != 0) begin
       $fdisplay(demod_fd, "end %s", passed ? "PASSED" : "FAILED");
       $fclose(demod_fd);
@@ -639,6 +670,7 @@ module tb;
   endfunction
 
   task automatic report();
+    /*verilator no_inline_task*/
     int errors;
     errors = test_errors + u_sb.errors + u_axil.errors + u_res.errors + u_plant.errors;
     $display(

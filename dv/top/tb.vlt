@@ -4,3 +4,12 @@
 // purpose, and every such value is in range.
 lint_off -rule WIDTHEXPAND -file "*dv/*"
 lint_off -rule WIDTHTRUNC -file "*dv/*"
+
+// The testbench keeps its tasks and functions out of line (no_inline_task), and these read
+// and write module variables, which Verilator reports as IMPURE. Every top-level test gives
+// the same verdict as in the simulator with them out of line (make vl-test).
+lint_off -rule IMPURE -file "*dv/*"
+
+// Locals of out-of-line tasks become C++ locals, and Verilator renames those that are C++
+// keywords (register).
+lint_off -rule SYMRSVDWORD -file "*dv/*"

@@ -21,13 +21,56 @@ top_weights_window_ARGS += +DEMOD_DUMP=$(BUILD)/test/top_weights_window.demod
 top_rb1_decay_ARGS += +RECORD_DUMP=$(BUILD)/test/top_rb1_decay.records +WATCHDOG=2500000
 
 # TESTBENCH UNDER VERILATOR
-# The test tasks become one C++ function of about 17 MB, which gcc takes over ten minutes
-# to build at the default -Os, so the model is built at -O0 (about two minutes). Run it as
-# $(BUILD)/verilator/Vtb +TEST=name +verilator+error+limit+100 to go past the first $error.
-.PHONY: top-verilator
+# Outside make test. make top-verilator builds the testbench at Verilator's default
+# optimization, make vl-run-NAME runs one test of this testbench in it, make vl-compare-NAME
+# runs the test in both simulators and fails when the verdicts differ, and make vl-test does
+# that for every test of this testbench in the make test list. The design starts from a
+# random state in both, and Verilator also randomizes the testbench's own 4-state variables.
+VL_DIR := $(BUILD)/verilator
+VL_BIN := $(VL_DIR)/Vtb
+VL_JOBS ?= 4
+VL_FILES ?= -f dv/top/tb.f
+VL_TESTS = $(foreach t,$(TESTS),$(if $(filter tb,$($(t)_TOP)),$(t)))
+VL_RUN_ARGS = +verilator+seed+$(or $($*_SEED),1) +verilator+rand+reset+2 \
+  +verilator+error+limit+1000000 \
+  $(subst $(BUILD)/test/,$(BUILD)/vl/,$(filter +%,$($*_ARGS)))
+
+.PHONY: top-verilator vl-test
 top-verilator:
-	verilator --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
-	  rtl/lint.vlt dv/top/tb.vlt -f dv/top/tb.f --top-module tb -Mdir $(BUILD)/verilator -o Vtb
+	verilator --binary --timing --assert -j $(VL_JOBS) --x-assign unique --x-initial unique \
+	  rtl/lint.vlt dv/top/tb.vlt $(VL_FILES) --top-module tb -Mdir $(VL_DIR) -o Vtb
+
+# one test under Verilator: make vl-run-NAME
+vl-run-%:
+	@mkdir -p $(BUILD)/vl
+	@rm -f $(BUILD)/vl/$*.result
+	@[ -x $(VL_BIN) ] || { echo "FAIL $* ($(VL_BIN) missing, run make top-verilator)"; exit 1; }
+	@{ timeout 1200 $(VL_BIN) $(VL_RUN_ARGS) > $(BUILD)/vl/$*.log 2>&1 \
+	  && grep -q '^TEST PASSED' $(BUILD)/vl/$*.log && ! grep -q '^TEST FAILED' $(BUILD)/vl/$*.log; } \
+	  && { echo pass > $(BUILD)/vl/$*.result; echo "pass $* (Verilator)"; } \
+	  || { echo fail > $(BUILD)/vl/$*.result; echo "FAIL $* under Verilator (see $(BUILD)/vl/$*.log)"; exit 1; }
+
+# one test in both simulators, failing when the verdicts differ: make vl-compare-NAME
+vl-compare-%:
+	@$(MAKE) -s --no-print-directory run-$* || true
+	@$(MAKE) -s --no-print-directory vl-run-$* || true
+	@sim=$$(cat $(BUILD)/test/$*.result 2>/dev/null); vl=$$(cat $(BUILD)/vl/$*.result 2>/dev/null); \
+	  [ -n "$$sim" ] && [ "$$sim" = "$$vl" ] \
+	  || { echo "DIFFER $*: simulator $${sim:-none}, Verilator $${vl:-none}"; exit 1; }
+
+vl-test: top-verilator
+	@$(MAKE) -s -k --no-print-directory -j$(JOBS) $(addprefix vl-compare-,$(VL_TESTS)) || true
+	@both=0; failed=0; known=0; differ=0; \
+	for t in $(VL_TESTS); do \
+	  sim=$$(cat $(BUILD)/test/$$t.result 2>/dev/null); vl=$$(cat $(BUILD)/vl/$$t.result 2>/dev/null); \
+	  if [ -z "$$sim" ] || [ "$$sim" != "$$vl" ]; then differ=$$((differ+1)); \
+	    echo "differs: $$t (simulator $${sim:-none}, Verilator $${vl:-none})"; \
+	  elif [ "$$sim" = pass ]; then both=$$((both+1)); \
+	  elif [[ " $(KNOWN_FAIL) " == *" $$t "* ]]; then known=$$((known+1)); echo "known issue: $$t"; \
+	  else failed=$$((failed+1)); echo "failed in both: $$t"; fi; \
+	done; \
+	echo "$$both passed in both, $$failed failed in both, $$known known failing, $$differ differ"; \
+	[ $$both -gt 0 ] && [ $$differ -eq 0 ] && [ $$failed -eq 0 ]
 
 # LONG RANDOM RUNS
 # Outside make test: many seeds of the random abort test with long rounds, and the sweeps with
