@@ -11,6 +11,7 @@
 
 // END TO END
 task automatic test_rb1_e2e();
+  /*verilator no_inline_task*/
   job_desc_t plain;
   job_desc_t interleaved;
   u_sb.expect_survival = 1;
@@ -46,6 +47,7 @@ endtask
 
 // Noisy plant with active reset, stalls and backpressure.
 task automatic test_rb1_noise();
+  /*verilator no_inline_task*/
   job_desc_t job;
   u_awg.ready_percent = 70;
   u_res.ready_percent = 60;
@@ -61,6 +63,7 @@ endtask
 
 // REFUSALS
 task automatic refuse_desc(input job_desc_t job, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] status;
   check(u_sb.model_refuses(job), $sformatf("model accepts the descriptor meant as bad: %s", what));
   stage(job);
@@ -71,6 +74,7 @@ task automatic refuse_desc(input job_desc_t job, input string what);
 endtask
 
 task automatic test_slverr();
+  /*verilator no_inline_task*/
   job_desc_t good;
   job_desc_t bad;
   logic [31:0] value;
@@ -219,6 +223,7 @@ endtask
 
 // LENGTH LIMITS
 task automatic test_len_edges();
+  /*verilator no_inline_task*/
   job_desc_t job;
   u_sb.expect_survival = 1;
   u_awg.ready_percent  = 90;
@@ -237,6 +242,7 @@ endtask
 
 // INTERLEAVED IDENTITY
 task automatic test_ilv_identity();
+  /*verilator no_inline_task*/
   job_desc_t job;
   u_sb.expect_survival = 1;
   setup(default_cal());
@@ -255,6 +261,7 @@ endtask
 
 // BACK-TO-BACK JOBS
 task automatic test_back_to_back();
+  /*verilator no_inline_task*/
   job_desc_t job;
   u_sb.exact_start = 1;
   u_sb.expect_survival = 1;
@@ -270,6 +277,7 @@ endtask
 // ABORT
 // Idle abort restarts the holdoff only.
 task automatic test_abort_idle();
+  /*verilator no_inline_task*/
   job_desc_t job;
   u_sb.expect_survival = 1;
   setup(default_cal());
@@ -287,6 +295,7 @@ task automatic test_abort_idle();
 endtask
 
 task automatic test_abort();
+  /*verilator no_inline_task*/
   job_desc_t job;
   int base;
   u_sb.expect_survival = 1;
@@ -332,6 +341,7 @@ endtask
 
 // RESET
 task automatic test_reset();
+  /*verilator no_inline_task*/
   job_desc_t job;
   logic [31:0] value;
   logic [1:0] resp;
@@ -410,6 +420,7 @@ endtask
 
 // RESULT STREAM HELD
 task automatic test_res_hold();
+  /*verilator no_inline_task*/
   job_desc_t job;
   longint held_from;
   setup(default_cal());
@@ -430,6 +441,7 @@ endtask
 
 // ADC STOPS
 task automatic test_adc_stop();
+  /*verilator no_inline_task*/
   job_desc_t job;
   int base;
   logic [31:0] value;
@@ -475,6 +487,7 @@ endtask
 // WEIGHT WINDOW
 // Every word of two rows on two tones, written back to back and read back.
 task automatic test_weights();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   logic [31:0] pattern;
   setup(default_cal());
@@ -504,6 +517,7 @@ endtask
 
 // ASSIGNMENT
 task automatic test_assign();
+  /*verilator no_inline_task*/
   job_desc_t job;
   setup(default_cal());
   job = rb_job(121, 8'hFF, 1, 3, 1);
@@ -526,6 +540,7 @@ endtask
 
 // FEEDBACK LATENCY
 task automatic test_feedback();
+  /*verilator no_inline_task*/
   job_desc_t job;
   setup(default_cal());
   u_plant.set_rate(0.05);
@@ -546,6 +561,7 @@ endtask
 
 // WINDOW STRADDLING A QUEUED JOB
 task automatic test_straddle();
+  /*verilator no_inline_task*/
   job_desc_t job;
   u_sb.expect_survival = 1;
   u_sb.exact_start = 1;
@@ -562,6 +578,7 @@ task automatic test_straddle();
 endtask
 
 task automatic run_test(input string name);
+  /*verilator no_inline_task*/
   case (name)
     "top_rb1_e2e": test_rb1_e2e();
     "top_rb1_noise": test_rb1_noise();

@@ -12,6 +12,7 @@ endfunction
 // The engine must be idle as seen from the ports: nothing queued, no abort unwinding, a
 // calibration write accepted and no late op.
 task automatic check_idle(input string label);
+  /*verilator no_inline_task*/
   logic [31:0] status;
   logic [31:0] late;
   u_axil.read_ok(REG_STATUS, status);
@@ -26,6 +27,7 @@ endtask
 
 // PUSH and ABORT in one CTRL write. The abort goes first, then the push is a new job.
 task automatic push_with_abort(input job_desc_t job);
+  /*verilator no_inline_task*/
   logic [1:0] resp;
   stage(job);
   u_axil.write(REG_CTRL, 32'h3, 4'h1, resp);
@@ -44,6 +46,7 @@ endtask
 // Aborts only when no earlier abort is unwinding, because the design ignores such an abort
 // and the plant would still close the window.
 task automatic abort_when_settled();
+  /*verilator no_inline_task*/
   logic [31:0] status;
   do u_axil.read_ok(REG_STATUS, status); while (status[STATUS_ABORTING]);
   abort();
@@ -51,6 +54,7 @@ endtask
 
 // ABORT IN THE READOUT OF A LONG SEQUENCE
 task automatic test_abort_long_readout();
+  /*verilator no_inline_task*/
   job_desc_t job;
   u_sb.expect_survival = 1;
   setup(default_cal());
@@ -96,6 +100,7 @@ endfunction
 // delay, the window, the wait for the reset beat and the holdoff. A short job queued behind it
 // is dropped, and the next pass shows that the engine starts clean.
 task automatic test_abort_sweep();
+  /*verilator no_inline_task*/
   job_desc_t first_job;
   job_desc_t second_job;
   int span;
@@ -159,6 +164,7 @@ endtask
 // result stream is slow, so it meets gates, readout, reset beats, holdoff and records in
 // flight. The engine is calibrated again right after reset and must run a job to the model.
 task automatic test_reset_sweep();
+  /*verilator no_inline_task*/
   job_desc_t job;
   int span;
   int step;
@@ -243,6 +249,7 @@ function automatic job_desc_t random_job(input int id);
 endfunction
 
 task automatic test_abort_random();
+  /*verilator no_inline_task*/
   job_desc_t job;
   logic [31:0] status;
   int rounds;
@@ -285,6 +292,7 @@ endtask
 // qubits. The plant predicts them with the model's discriminator, and active reset makes the
 // design's decisions visible on the AWG port.
 task automatic check_states_against_iq(input string label);
+  /*verilator no_inline_task*/
   longint design_i;
   longint design_q;
   int state;
@@ -309,6 +317,7 @@ task automatic check_states_against_iq(input string label);
 endtask
 
 task automatic test_ro_windows();
+  /*verilator no_inline_task*/
   job_desc_t job;
   int beats[3] = '{1, 1, 1024};
   int delays[3] = '{0, 3, 1};
@@ -345,6 +354,7 @@ endtask
 
 // EDGE VALUES
 task automatic edge_jobs(input bit reset_on);
+  /*verilator no_inline_task*/
   job_desc_t job;
   job = rb_job(5, 8'hFF, 2, 2, 2);
   job.len[0] = 1;
@@ -366,6 +376,7 @@ task automatic edge_jobs(input bit reset_on);
 endtask
 
 task automatic test_edges();
+  /*verilator no_inline_task*/
   cal_t value;
   job_desc_t job;
   u_sb.expect_survival = 1;

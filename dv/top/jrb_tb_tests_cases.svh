@@ -16,6 +16,7 @@ typedef struct {
 // Reads every case of the list, 0 if the file is missing or a line does not parse.
 task automatic read_boundary_cases(input string path, output boundary_case_t cases[$],
                                    output bit ok);
+  /*verilator no_inline_task*/
   string line;
   int fd;
   int fields;
@@ -180,6 +181,7 @@ function automatic void check_boundary_shots(input job_desc_t job, input boundar
 endfunction
 
 task automatic test_rejection_boundary();
+  /*verilator no_inline_task*/
   string path;
   bit ok;
   boundary_case_t cases[$];

@@ -8,6 +8,7 @@ endfunction
 // The job is staged ahead, so that the PUSH follows the write by a single AXI write.
 task automatic refill_then_push(input job_desc_t job, input logic [15:0] address,
                                 input logic [31:0] value, input int read_lag, input string label);
+  /*verilator no_inline_task*/
   logic [31:0] missed_before;
   logic [31:0] missed_after;
   longint write_cycle;
@@ -55,6 +56,7 @@ endtask
 // in the same one.
 task automatic abort_then_push(input job_desc_t running, input job_desc_t next,
                                input bit same_write, input string label);
+  /*verilator no_inline_task*/
   logic [31:0] missed_before;
   logic [31:0] missed_after;
   logic [1:0] resp;
@@ -98,6 +100,7 @@ task automatic abort_then_push(input job_desc_t running, input job_desc_t next,
 endtask
 
 task automatic test_refill_start();
+  /*verilator no_inline_task*/
   cal_t value;
   job_desc_t job;
   int unsigned ftw;

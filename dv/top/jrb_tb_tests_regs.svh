@@ -35,6 +35,7 @@ endfunction
 // Every writable field on an idle engine takes two patterns and reads them back masked to its
 // width. Durations and RO_BEATS have range checks and are read back with values inside them.
 task automatic test_regs_readback();
+  /*verilator no_inline_task*/
   field_t fields[$];
   logic [31:0] pattern[2];
   logic [31:0] word;
@@ -71,6 +72,7 @@ endtask
 // A master may present its next write while the previous one waits for B. Each write must land
 // at its own address.
 task automatic test_axil_overlap();
+  /*verilator no_inline_task*/
   logic [1:0] first_resp;
   logic [1:0] second_resp;
   setup(default_cal());

@@ -4,6 +4,7 @@ localparam int FB_CYCLES = jrb_pkg::FB_LATENCY;
 // FTW = 2^30 turns the phase by 1.5 cycles a beat, so a window that slipped by one beat
 // would integrate tone 0 with the wrong sign from the gap on.
 task automatic test_adc_gap_phase();
+  /*verilator no_inline_task*/
   cal_t value;
   job_desc_t job;
   logic [31:0] register;
@@ -75,6 +76,7 @@ endtask
 // Jobs of 17, 17 and 13 record beats leave exactly the 17 beats that an eight-group shot
 // reserves, so the abort's partial records fill the FIFO and the dropped jobs must wait.
 task automatic fill_result_fifo(input int length, input int shots);
+  /*verilator no_inline_task*/
   job_desc_t job;
   u_res.hold_low = 1;
   push(rb_job(201, 8'hFF, 1, 1, 1));
@@ -89,11 +91,13 @@ endtask
 
 // Jobs that differ only in id and seed take four writes each, so the pushes fit in one shot.
 task automatic push_staged(input job_desc_t job, input logic [1:0] expected);
+  /*verilator no_inline_task*/
   u_axil.write_ok(REG_JOB_MODE, job_mode_word(job));
   push_only(job, expected);
 endtask
 
 task automatic test_abort_full_fifo();
+  /*verilator no_inline_task*/
   job_desc_t job;
   logic [31:0] status;
   logic [1:0] resp;
@@ -154,6 +158,7 @@ endtask
 // what the last counted shot of its job still holds. Draining one job's records (17 beats)
 // must let the next shot go while the stream is held again.
 task automatic test_reserve_room();
+  /*verilator no_inline_task*/
   int shots_before;
   int records_before;
   longint start;
@@ -184,12 +189,14 @@ endtask
 
 // TREADY STALLS AROUND THE READOUT
 task automatic stall_awg(input int cycles);
+  /*verilator no_inline_task*/
   u_awg.hold_low = 1;
   repeat (cycles) @(posedge clk);
   u_awg.hold_low = 0;
 endtask
 
 task automatic test_stall_reset_beat();
+  /*verilator no_inline_task*/
   cal_t value;
   job_desc_t job;
   logic [31:0] register;
@@ -234,6 +241,7 @@ endtask
 
 // HOLDOFF AFTER RESET
 task automatic test_holdoff_after_reset();
+  /*verilator no_inline_task*/
   cal_t value;
   job_desc_t job;
   logic [1:0] resp;
@@ -288,6 +296,7 @@ function automatic string ops_text(input int ops[$]);
 endfunction
 
 task automatic test_irb_x90();
+  /*verilator no_inline_task*/
   job_desc_t job;
   int played[8][$];
   int shot;
@@ -361,6 +370,7 @@ endtask
 
 // LENGTH 4096 WITH AN IDENTITY INTERLEAVED GATE AT 4-CYCLE PULSES
 task automatic test_irb_4096();
+  /*verilator no_inline_task*/
   cal_t value;
   job_desc_t job;
   logic [31:0] register;
@@ -397,6 +407,7 @@ function automatic logic [31:0] weight_pattern(input int q, input int n, input i
 endfunction
 
 task automatic test_weights_window();
+  /*verilator no_inline_task*/
   job_desc_t job;
   string path;
   logic [31:0] register;
@@ -469,6 +480,7 @@ endtask
 // Writes the pulses each group plays in every block, so the fit can tell the draw of
 // sequences from the draw of errors.
 task automatic dump_block_pulses();
+  /*verilator no_inline_task*/
   int seen = u_sb.shots_seen;
   forever begin
     @(posedge clk);
@@ -490,6 +502,7 @@ endtask
 // Short windows and a 16-cycle delay keep the shot overhead near 40 cycles, because the
 // fit needs about 20,000 readouts a length to pin the decay to 3% (one sigma).
 task automatic test_rb1_decay();
+  /*verilator no_inline_task*/
   cal_t value;
   job_desc_t job;
   string path;
