@@ -40,6 +40,7 @@ module jrb_demod_window
   logic                  unprimed_q;
 
   // BEAT DECODE
+  logic                  idle;
   logic                  start;
   logic                  unprimed;
   logic                  missing;
@@ -47,7 +48,8 @@ module jrb_demod_window
   logic [RO_BEATS_W-1:0] index;
   tag_t                  tag_now;
 
-  assign start = meas && state == WIN_IDLE;
+  assign idle = state == WIN_IDLE;
+  assign start = meas && idle;
   assign first = (start && ro_delay == '0) || (state == WIN_WAIT && delay_left == '0);
   assign beat = first || state == WIN_OPEN;
   assign index = first ? '0 : beat_idx;

@@ -101,7 +101,7 @@ bind jrb_demod jrb_demod_chk u_chk (
     .last        (u_window.last),
     .unprimed    (u_window.unprimed),
     .win_end     (meas.win_end),
-    .window_idle (u_window.state == u_window.WIN_IDLE),
+    .window_idle (u_window.idle),
     .iq_valid    (iq.valid),
     .wt_req      (wt.req),
     .wt_we       (wt.we),
