@@ -24,6 +24,10 @@ lint:
 	  verilator --lint-only -Wall --timing $$waivers -f rtl/$$b.f --top-module $$b; \
 	  slang -q --allow-toplevel-iface-ports -f rtl/$$b.f --top $$b; \
 	done
+	@echo "lint jrb_top with its bound checkers"
+	@verilator --lint-only -Wall --timing rtl/lint.vlt rtl/chk/lint_chk.vlt -f rtl/jrb_top.f \
+	  rtl/chk/*.sv --top-module jrb_top
+	@slang -q --allow-toplevel-iface-ports -f rtl/jrb_top.f rtl/chk/*.sv --top jrb_top
 
 # one test: make run-NAME
 run-%:
