@@ -608,6 +608,7 @@ task automatic run_test(input string name);
     "top_res_hold": test_res_hold();
     "top_adc_stop": test_adc_stop();
     "top_assign": test_assign();
+    "top_assign_banks": test_assign_banks();
     "top_feedback": test_feedback();
     "top_straddle": test_straddle();
     "top_adc_gap_phase": test_adc_gap_phase();

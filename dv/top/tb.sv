@@ -643,6 +643,7 @@ module tb;
   `include "jrb_tb_tests_regs.svh"
   `include "jrb_tb_tests_rb2.svh"
   `include "jrb_tb_tests_fit.svh"
+  `include "jrb_tb_tests_banks.svh"
 
   // MAIN
   initial begin

@@ -28,6 +28,13 @@ $(foreach t,$(RB2_TESTS),$(eval $(t)_DUT := jrb_top))
 $(foreach t,$(RB2_TESTS),$(eval $(t)_SEED := 1))
 $(foreach t,$(RB2_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t) +WATCHDOG=2000000))
 
+# assignment banks
+TESTS += top_assign_banks
+top_assign_banks_TOP := tb
+top_assign_banks_DUT := jrb_top
+top_assign_banks_SEED := 1
+top_assign_banks_ARGS = $(TOP_ARGS) +TEST=top_assign_banks
+
 # dumps read by the scripts in dv/analysis
 top_weights_window_ARGS += +DEMOD_DUMP=$(BUILD)/test/top_weights_window.demod
 top_rb1_decay_ARGS += +RECORD_DUMP=$(BUILD)/test/top_rb1_decay.records +WATCHDOG=2500000
