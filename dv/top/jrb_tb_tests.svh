@@ -580,6 +580,7 @@ task automatic run_test(input string name);
     "top_rb2_ilv_one_sided": test_rb2_ilv_one_sided();
     "top_rb2_reset": test_rb2_reset();
     "top_rb2_abort_random": test_rb2_abort_random();
+    "top_rb2_res_hold": test_rb2_res_hold();
     "top_slverr": test_slverr();
     "top_len_edges": test_len_edges();
     "top_ilv_identity": test_ilv_identity();

@@ -860,3 +860,32 @@ task automatic test_rb2_abort_random();
   u_axil.read_ok(REG_LATE_OPS, status);
   check(status == 0, $sformatf("LATE_OPS %0d at the end, expected 0", status));
 endtask
+
+// RESULT STREAM HELD UNDER TWO-QUBIT RB
+// Four pairs end a block with every shot and write 8 record beats. A shot reserves 9 beats and
+// the last counted one keeps its unused beat, so a seventh shot still finds 64 - 48 - 1 beats
+// free and an eighth only 7, and exactly 7 shots run while the stream is held.
+task automatic test_rb2_res_hold();
+  job_desc_t job;
+  longint held_from;
+  int stopped_at;
+  setup(default_cal());
+  u_sb.expect_survival = 1;
+  u_res.hold_low = 1;
+  job = rb2_job(371, 8'h0F, 4, 1, '{1, 3, 8, 2});
+  push(job);
+  held_from = cycle;
+  while (cycle - held_from < 30000 && u_sb.shots_seen < 16) @(posedge clk);
+  stopped_at = u_sb.shots_seen;
+  check(stopped_at == 7, $sformatf("%0d shots ran with the result stream held, expected 7",
+                                   stopped_at));
+  repeat (3000) @(posedge clk);
+  check(u_sb.shots_seen == stopped_at, "a shot started with the result FIFO full");
+  $display("[%0d] releasing the result stream after %0d shots", cycle, u_sb.shots_seen);
+  u_res.hold_low = 0;
+  u_res.ready_percent = 40;
+  wait_done(200000);
+  check(u_res.records == 16 * 4 + 1, $sformatf(
+        "%0d records, expected %0d", u_res.records, 16 * 4 + 1));
+  rb2_finish(0);
+endtask

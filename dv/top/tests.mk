@@ -20,7 +20,7 @@ $(foreach t,$(TOP_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t)))
 RB2_TESTS := top_rb2_e2e top_rb2_cross top_rb2_ilv_identity top_rb2_ilv_cz \
   top_rb2_rejection_boundary top_rb2_backpressure top_rb2_active_reset top_rb2_noise_free \
   top_rb2_mixed top_rb2_abort top_rb2_fast_4096 top_rb2_random top_rb2_ilv_one_sided \
-  top_rb2_reset top_rb2_abort_random
+  top_rb2_reset top_rb2_abort_random top_rb2_res_hold
 
 TESTS += $(RB2_TESTS)
 $(foreach t,$(RB2_TESTS),$(eval $(t)_TOP := tb))
