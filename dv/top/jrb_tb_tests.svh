@@ -289,6 +289,7 @@ endtask
 task automatic test_abort();
   job_desc_t job;
   int base;
+  logic [31:0] missed_before;
   u_sb.expect_survival = 1;
   setup(default_cal());
 
@@ -300,17 +301,19 @@ task automatic test_abort();
   push(job);
   `JRB_WAIT_FOR(u_sb.shots_seen >= base + 4 && u_sb.state == 1 && u_sb.beat_index > 20, 100000)
   abort();
+  check(event_phase(abort_cycle) == PHASE_GATES, "abort meant for the gates landed outside them");
   wait_done(50000);
 
   // during a window
   job = rb_job(83, 8'hFF, 1, 1, 3);
   job.len[0] = 10;
   base = u_sb.shots_seen;
+  u_axil.read_ok(REG_MISSED_READOUTS, missed_before);
   push(job);
-  `JRB_WAIT_FOR(u_sb.shots_seen >= base + 2 && u_plant.win_open && cycle >= u_plant.win_first + 5,
-                100000)
-  abort();
+  `JRB_WAIT_FOR(u_sb.shots_seen >= base + 2 && u_plant.win_open, 100000)
+  abort_in_window(5, "abort in the second window");
   wait_done(50000);
+  check_missed(missed_before, 1, "abort in the second window");
 
   // next job's first shot already issued
   job = rb_job(84, 8'hFF, 1, 1, 2);
@@ -460,10 +463,10 @@ task automatic test_adc_stop();
   job = rb_job(112, 8'hFF, 1, 1, 4);
   base = u_sb.shots_seen;
   push(job);
-  `JRB_WAIT_FOR(u_sb.shots_seen >= base + 2 && u_plant.win_open && cycle >= u_plant.win_first + 8,
-                100000)
-  abort();
+  `JRB_WAIT_FOR(u_sb.shots_seen >= base + 2 && u_plant.win_open, 100000)
+  abort_in_window(8, "abort after the ADC stopped");
   wait_done(50000);
+  check(u_plant.ro_invalid == 1, "readout with the ADC stopped not reported invalid");
   u_plant.adc_stopped = 0;
   u_plant.stop_window = -1;
 
@@ -555,9 +558,13 @@ task automatic test_straddle();
   push(job);
   job = rb_job(142, 8'hC3, 2, 1, 2);
   stage(job);
-  `JRB_WAIT_FOR(u_sb.shots_seen == 2 && u_plant.win_open && cycle >= u_plant.win_first + 3, 100000)
+  `JRB_WAIT_FOR(u_sb.shots_seen == 2, 100000)
+  await_window_beat(3);
+  await_write_slot(u_plant.win_first + 3, "push in the last window");
   push_only(job, RESP_OKAY);
-  check(u_plant.win_open, "window closed before the second push");
+  u_axil.random_order = 1;
+  check(u_axil.b_cycle == u_plant.win_first + 3 && u_plant.win_open,
+        "the second push did not land in the window");
   wait_done(100000);
 endtask
 

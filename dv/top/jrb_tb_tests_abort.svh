@@ -41,6 +41,53 @@ task automatic push_with_abort(input job_desc_t job);
   u_sb.add_job(job, u_axil.b_cycle);
 endtask
 
+// AIMED HOST WRITES
+// A write presented at a falling edge with AW and W together is taken at the next rising edge
+// and answered 3 cycles later, so the falling edge 3 cycles ahead of the target is waited for.
+// The aim holds only with the port idle, as it is between the sequential accesses of a test.
+localparam int WRITE_B_LEAD = 3;
+
+task automatic await_write_slot(input longint target, input string label);
+  do @(negedge clk); while (cycle + WRITE_B_LEAD < target);
+  check(cycle + WRITE_B_LEAD == target, $sformatf(
+        "%s: aimed at cycle %0d, which had passed at %0d", label, target, cycle));
+  u_axil.random_order = 0;
+  u_axil.immediate = 1;
+endtask
+
+// ABORT taking effect exactly in cycle target.
+task automatic abort_at(input longint target, input string label);
+  bit order = u_axil.random_order;
+  await_write_slot(target, label);
+  abort();
+  u_axil.random_order = order;
+  check(abort_cycle == target, $sformatf(
+        "%s: abort took effect in cycle %0d, aimed at %0d", label, abort_cycle, target));
+endtask
+
+// Waits for a window, placed by the MEAS handshake on the AWG port and RO_DELAY, whose beat n
+// is still far enough ahead for an aimed write.
+task automatic await_window_beat(input int n);
+  `JRB_WAIT_FOR(u_plant.win_open && u_plant.win_first + n >= cycle + 1 + WRITE_B_LEAD, 200000)
+endtask
+
+// ABORT in window beat n.
+task automatic abort_in_window(input int n, input string label);
+  await_window_beat(n);
+  abort_at(u_plant.win_first + n, label);
+  check(!u_plant.win_open && u_plant.ro_last_cycle == abort_cycle, $sformatf(
+        "%s: the abort in cycle %0d did not close the window", label, abort_cycle));
+endtask
+
+// MISSED_READOUTS must have grown by exactly the readouts the plant spoiled.
+task automatic check_missed(input logic [31:0] start, input int expected, input string label);
+  logic [31:0] now;
+  u_axil.read_ok(REG_MISSED_READOUTS, now);
+  check(now - start == expected, $sformatf(
+        "%s: MISSED_READOUTS went from %0d to %0d, expected %0d more", label, start, now,
+        expected));
+endtask
+
 // Aborts only when no earlier abort is unwinding, because the design ignores such an abort
 // and the plant would still close the window.
 task automatic abort_when_settled();
@@ -52,14 +99,18 @@ endtask
 // ABORT IN THE READOUT OF A LONG SEQUENCE
 task automatic test_abort_long_readout();
   job_desc_t job;
+  logic [31:0] missed_before;
   u_sb.expect_survival = 1;
   setup(default_cal());
   job = rb_job(95, 8'hFF, 1, 1, 3);
   job.len[0] = 200;
+  u_axil.read_ok(REG_MISSED_READOUTS, missed_before);
   push(job);
-  `JRB_WAIT_FOR(u_sb.shots_seen == 1 && u_plant.win_open && cycle >= u_plant.win_first + 2, 100000)
-  abort();
+  `JRB_WAIT_FOR(u_sb.shots_seen == 1 && u_plant.win_open, 100000)
+  abort_in_window(2, "abort in the first window");
   wait_done(50000);
+  check(u_plant.ro_invalid == 1, "readout cut by the abort not reported invalid");
+  check_missed(missed_before, 1, "abort in the first window");
   check_idle("after the abort");
 
   job = rb_job(96, 8'hFF, 1, 1, 1);
@@ -105,6 +156,8 @@ task automatic test_abort_sweep();
   bit long_sequences;
   int phase_count[5];
   abort_phase_e phase;
+  logic [31:0] missed_before;
+  int invalid_before;
   u_sb.expect_survival = 1;
   u_axil.random_order  = 0;
   u_res.ready_percent  = 60;
@@ -124,6 +177,8 @@ task automatic test_abort_sweep();
       second_job.len[0] = 1;
       second_job.reset_en = reset_on;
       base = u_sb.shots_seen;
+      u_axil.read_ok(REG_MISSED_READOUTS, missed_before);
+      invalid_before = u_plant.invalid_readouts;
       push(first_job);
       push(second_job);
       `JRB_WAIT_FOR(u_sb.shots_seen >= base + 1 + passes % 3, 20000)
@@ -132,6 +187,12 @@ task automatic test_abort_sweep();
       phase = event_phase(abort_cycle);
       phase_count[phase]++;
       wait_done(20000);
+
+      // only an abort inside a window spoils a readout
+      check(u_plant.invalid_readouts - invalid_before == (phase == PHASE_WINDOW), $sformatf(
+            "pass %0d: abort in phase %s, %0d readouts invalid", passes, phase.name(),
+            u_plant.invalid_readouts - invalid_before));
+      check_missed(missed_before, phase == PHASE_WINDOW, $sformatf("pass %0d", passes));
       check_idle($sformatf("pass %0d, reset %0d, offset %0d", passes, reset_on, offset));
       passes++;
     end
@@ -155,42 +216,140 @@ task automatic test_abort_sweep();
 endtask
 
 // RESET SWEEP
-// Reset lands at a growing delay after two jobs are pushed, sometimes after an abort, while the
-// result stream is slow, so it meets gates, readout, reset beats, holdoff and records in
-// flight. The engine is calibrated again right after reset and must run a job to the model.
+`define JRB_WAIT_FALLING(condition, limit) \
+  begin \
+    longint waited = 0; \
+    while (!(condition) && waited < (limit)) begin \
+      @(negedge clk); \
+      waited++; \
+    end \
+    if (!(condition)) bail(`"timed out waiting for condition`"); \
+  end
+
+// Reset from the falling edge the caller waits at, so the next rising edge is the first one in
+// reset, then held for the given cycles.
+task automatic reset_now(input int cycles);
+  rst_n = 0;
+  u_axil.idle();
+  u_plant.discard();
+  abort_cycle = -1;
+  repeat (cycles) @(negedge clk);
+  rst_n = 1;
+  reset_release_cycle = cycle;
+endtask
+
+localparam int AIM_RECORD = 5;  // after the five shot phases
+
+// Waits at falling edges for the aimed point of the running job, judged from the AWG port,
+// the readout window it implies and the result stream. The offset moves the point inside its
+// phase from pass to pass.
+task automatic await_reset_point(input int aim, input int offset);
+  case (aim)
+    PHASE_GATES: `JRB_WAIT_FALLING(u_sb.state == 1 && u_sb.beat_index >= offset % 2, 20000)
+    PHASE_DELAY:
+    `JRB_WAIT_FALLING(u_plant.win_open && cycle == u_plant.win_meas + 1 + offset % (cal.ro_delay - 1),
+                      20000)
+    PHASE_WINDOW:
+    `JRB_WAIT_FALLING(u_plant.win_open && cycle == u_plant.win_first + offset % cal.ro_beats, 20000)
+    PHASE_RESET_WAIT:
+    `JRB_WAIT_FALLING(u_sb.state == 3 && cycle == u_plant.ro_last_cycle + 2 + offset % 20, 20000)
+    PHASE_HOLDOFF: begin
+      // the end of a shot seen from here, not one that ended while the jobs were staged
+      `JRB_WAIT_FALLING(u_sb.state != 0, 20000)
+      `JRB_WAIT_FALLING(u_sb.state == 0, 20000)
+      repeat (offset % 8) @(negedge clk);
+    end
+    default: `JRB_WAIT_FALLING(u_res.record.size() > 0, 20000)
+  endcase
+endtask
+
+// The first accesses out of reset, a read and a write in the first cycle. The write is a
+// calibration write, or on some passes a PUSH of the reset descriptor.
+task automatic access_after_reset(input int pass);
+  logic [1:0] resp;
+  bit push_first = pass % 3 == 2;
+  u_axil.random_order = 0;
+  u_axil.immediate = 2;
+  fork
+    u_axil.read_expect(REG_STATUS, 32'h0, RESP_OKAY);
+    if (push_first) u_axil.write(REG_CTRL, 32'h1, 4'h1, resp);
+    else u_axil.write(REG_REP_DELAY, 16, 4'hF, resp);
+  join
+  u_axil.random_order = 1;
+  check(u_axil.ar_cycle == reset_release_cycle && u_axil.aw_cycle == reset_release_cycle,
+        $sformatf("pass %0d: AR in cycle %0d and AW in %0d, reset ended in %0d", pass,
+                  u_axil.ar_cycle, u_axil.aw_cycle, reset_release_cycle));
+  check(resp === (push_first ? RESP_SLVERR : RESP_OKAY), $sformatf(
+        "pass %0d: first %s after reset answered %0d", pass, push_first ? "PUSH" : "REP_DELAY write",
+        resp));
+  if (push_first) expect_err(ERR_DESC, $sformatf("pass %0d: PUSH in the first cycle", pass));
+  else u_axil.read_expect(REG_ERR, 32'h0, RESP_OKAY);
+endtask
+
+// Each pass pushes two jobs and aims reset at one point of the first: the gates of a shot, the
+// readout delay, the window, the wait for a reset beat, the holdoff, or a record whose first
+// beat has been taken on the slow result stream. Some passes abort at that point and reset
+// during the unwinding. With +TWO_QUBIT the first job and the job after reset are RB2 on pairs.
+// The engine is calibrated again right after reset and must run a job to the model.
 task automatic test_reset_sweep();
   job_desc_t job;
   int span;
   int step;
   int shots_before;
+  int cuts_before;
   int phase_count[5];
   int cut_records;
+  int aim;
+  int offset;
+  bit with_abort;
+  bit two_qubit;
+  cal_t value;
   abort_phase_e phase;
   u_sb.expect_survival = 1;
   foreach (phase_count[i]) phase_count[i] = 0;
   cut_records = 0;
-  if (!$value$plusargs("SPAN=%d", span)) span = 40;
-  if (!$value$plusargs("STEP=%d", step)) step = 7;
+  if (!$value$plusargs("SPAN=%d", span)) span = 42;
+  if (!$value$plusargs("STEP=%d", step)) step = 1;
+  two_qubit = $test$plusargs("TWO_QUBIT");
   u_res.ready_percent = 40;
-  setup(short_cal(16, 6, 8));
+  value = short_cal(16, 6, 8);
+  setup(value);
   for (int pass = 0; pass < span; pass++) begin
-    job = rb_job(3, 8'hFF, 2, 1, 2);
+    aim = pass % 6;
+    offset = (pass / 6) * step;
+    with_abort = pass % 4 == 1;
+    job = rb_job(3, two_qubit ? 8'h0F : 8'hFF, 2, 1, 2);
+    job.mode = two_qubit ? 1 : 0;
     job.len[0] = 1;
     job.len[1] = 4;
-    job.reset_en = pass % 2;
+    job.reset_en = (aim == PHASE_RESET_WAIT) || (pass % 2 == 1);
+    if (two_qubit && job.ilv_en) job.ilv_idx = $urandom_range(0, 11519);
     push(job);
     job = rb_job(4, 8'h0F, 1, 1, 1);
     job.mode = 3;
+    job.reset_en = aim == PHASE_RESET_WAIT;
     push(job);
-    repeat (pass * step) @(posedge clk);
-    if (pass % 4 == 1) abort();
-    repeat (3) @(posedge clk);
+
+    await_reset_point(aim, offset);
+    if (with_abort) begin
+      abort();
+      repeat (3) @(negedge clk);
+    end
     phase = event_phase(cycle);
     phase_count[phase]++;
-    if (u_res.record.size() > 0) cut_records++;
-    apply_reset(1 + pass % 3);
-    write_cal_registers(short_cal(16, 6, 8));
-    job = rb_job(5, 8'hFF, 1, 1, 2);
+    if (!with_abort && aim != AIM_RECORD)
+      check(phase == abort_phase_e'(aim), $sformatf(
+            "pass %0d: reset aimed at %s landed in %s", pass, abort_phase_e'(aim).name(), phase.name()));
+    if (!with_abort && aim == AIM_RECORD)
+      check(u_res.record.size() > 0, $sformatf("pass %0d: no record open at the reset", pass));
+    cuts_before = u_res.cut_records;
+    reset_now(1 + pass % 3);
+    if (u_res.cut_records > cuts_before) cut_records++;
+
+    access_after_reset(pass);
+    write_cal_registers(value);
+    job = rb_job(5, two_qubit ? 8'h0F : 8'hFF, 1, 1, 2);
+    job.mode = two_qubit ? 1 : 0;
     job.len[0] = 2;
     job.reset_en = 1;
     shots_before = u_sb.shots_seen;
@@ -385,27 +544,16 @@ task automatic test_edges();
   u_axil.random_order = 0;
   for (int last = 1; last >= 0; last--) begin
     logic [31:0] missed_before;
-    logic [31:0] missed_after;
     u_axil.read_ok(REG_MISSED_READOUTS, missed_before);
     job = rb_job(9, 8'hFF, 1, 1, 2);
     job.len[0] = 2;
     push(job);
     `JRB_WAIT_FOR(u_sb.shots_seen > 0 && u_plant.win_open, 20000)
-    while (!(u_plant.win_open && cycle + 4 == (last ? u_plant.win_last : u_plant.win_first)))
-    @(posedge clk);
-    @(negedge clk);
-    u_axil.immediate = 1;
-    abort();
-    check(abort_cycle == (last ? u_plant.win_last : u_plant.win_first), $sformatf(
-          "abort took effect in cycle %0d, aimed at %s window beat",
-          abort_cycle,
-          last ? "the last" : "the first"
-          ));
+    abort_in_window(last ? int'(cal.ro_beats) - 1 : 0, last ? "abort on the last window beat" :
+                    "abort on the first window beat");
     wait_done(20000);
     check(u_plant.ro_invalid == 1, "readout cut by the abort not reported invalid");
-    u_axil.read_ok(REG_MISSED_READOUTS, missed_after);
-    check(missed_after == missed_before + 1, $sformatf(
-          "MISSED_READOUTS went from %0d to %0d", missed_before, missed_after));
+    check_missed(missed_before, 1, "abort on a window edge");
     check_idle("abort on a window edge");
   end
 

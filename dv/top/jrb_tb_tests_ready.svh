@@ -65,18 +65,27 @@ task automatic abort_then_push(input job_desc_t running, input job_desc_t next,
   stage(next);
   u_axil.read_ok(REG_MISSED_READOUTS, missed_before);
   invalid_before = u_plant.invalid_readouts;
-  // four beats into a window, so the write lands well inside it
-  `JRB_WAIT_FOR(u_sb.shots_seen >= 2 + base && u_plant.win_open && cycle == u_plant.win_first + 4,
-                20000)
-  base = u_sb.shots_seen;
+  // window beat 6 from the second shot on, reachable from the posedge after a MEAS handshake
+  // even with RO_DELAY 0
+  `JRB_WAIT_FOR(u_sb.shots_seen >= 2 + base, 20000)
   if (same_write) begin
+    bit order = u_axil.random_order;
+    await_window_beat(6);
+    base = u_sb.shots_seen;
+    await_write_slot(u_plant.win_first + 6, label);
     u_axil.write(REG_CTRL, 32'h3, 4'h1, resp);
+    u_axil.random_order = order;
     check(resp === RESP_OKAY, $sformatf("%s: PUSH with ABORT answered %0d", label, resp));
+    check(u_axil.b_cycle == u_plant.win_first + 6, $sformatf(
+          "%s: PUSH with ABORT took effect in cycle %0d, aimed at %0d", label, u_axil.b_cycle,
+          u_plant.win_first + 6));
     abort_cycle = u_axil.b_cycle;
     u_sb.note_abort(u_axil.b_cycle);
     u_sb.add_job(next, u_axil.b_cycle);
   end else begin
-    abort();
+    await_window_beat(6);
+    base = u_sb.shots_seen;
+    abort_in_window(6, label);
     push_only(next, RESP_OKAY);
   end
   `JRB_WAIT_FOR(u_sb.shots_seen > base, 5000)

@@ -30,11 +30,17 @@ top-verilator:
 	  rtl/lint.vlt dv/top/tb.vlt -f dv/top/tb.f --top-module tb -Mdir $(BUILD)/verilator -o Vtb
 
 # LONG RANDOM RUNS
-# Outside make test: many seeds of the random abort test with long rounds, and the sweeps with
-# long sequences and finer reset steps.
+# Outside make test: many seeds of the random abort test with long rounds, the sweeps with
+# long sequences and finer reset steps, and every test that aims an abort, a reset or a push
+# at a point of a shot, on each seed.
 LONG_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
+AIMED_TESTS := top_abort top_adc_stop top_abort_long_readout top_refill_start top_edges \
+  top_straddle top_abort_sweep top_reset_sweep
 LONG_TESTS := $(foreach s,$(LONG_SEEDS),top_abort_random_s$(s)) top_abort_sweep_long \
-  top_reset_sweep_long
+  top_reset_sweep_long $(foreach t,$(AIMED_TESTS),$(foreach s,$(LONG_SEEDS),$(t)_s$(s)))
+$(foreach t,$(AIMED_TESTS),$(foreach s,$(LONG_SEEDS),$(eval $(t)_s$(s)_SEED := $(s))))
+$(foreach t,$(AIMED_TESTS),$(foreach s,$(LONG_SEEDS),$(eval $(t)_s$(s)_ARGS = $$(TOP_ARGS) \
+  +TEST=$(t) +SEED=$(s))))
 
 $(foreach t,$(LONG_TESTS),$(eval $(t)_TOP := tb))
 $(foreach t,$(LONG_TESTS),$(eval $(t)_DUT := jrb_top))
@@ -45,7 +51,7 @@ top_abort_sweep_long_SEED := 2
 top_abort_sweep_long_ARGS = $(TOP_ARGS) +TEST=top_abort_sweep +LONG_SEQUENCES +SPAN=1400 \
   +WATCHDOG=20000000
 top_reset_sweep_long_SEED := 3
-top_reset_sweep_long_ARGS = $(TOP_ARGS) +TEST=top_reset_sweep +SPAN=200 +STEP=2 +WATCHDOG=20000000
+top_reset_sweep_long_ARGS = $(TOP_ARGS) +TEST=top_reset_sweep +SPAN=240 +STEP=2 +WATCHDOG=20000000
 
 .PHONY: long
 long:
