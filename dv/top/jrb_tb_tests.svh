@@ -301,7 +301,7 @@ task automatic test_abort();
   push(job);
   `JRB_WAIT_FOR(u_sb.shots_seen >= base + 4 && u_sb.state == 1 && u_sb.beat_index > 20, 100000)
   abort();
-  check(event_phase(abort_cycle) == PHASE_GATES, "abort meant for the gates landed outside them");
+  check(in_gates(abort_cycle), "abort meant for the gates landed outside them");
   wait_done(50000);
 
   // during a window
@@ -585,6 +585,7 @@ task automatic run_test(input string name);
     "top_assign": test_assign();
     "top_feedback": test_feedback();
     "top_straddle": test_straddle();
+    "top_mixed_modes": test_mixed_modes();
     "top_adc_gap_phase": test_adc_gap_phase();
     "top_abort_full_fifo": test_abort_full_fifo();
     "top_reserve_room": test_reserve_room();

@@ -142,10 +142,16 @@ function automatic abort_phase_e event_phase(input longint at);
   return PHASE_HOLDOFF;
 endfunction
 
+function automatic bit in_gates(input longint at);
+  return event_phase(at) == PHASE_GATES;
+endfunction
+
 // One abort per pass, placed a given number of cycles after the start of the first, second or
 // third shot of a four-shot job, so the offsets cover the gates, the MEAS beat, the readout
 // delay, the window, the wait for the reset beat and the holdoff. A short job queued behind it
-// is dropped, and the next pass shows that the engine starts clean.
+// is dropped, and the next pass shows that the engine starts clean. With +TWO_QUBIT both jobs
+// are RB2 on pairs, and because their gates run longer than the span the offsets count from
+// the MEAS handshake instead, reaching the next shot's gates after the holdoff.
 task automatic test_abort_sweep();
   job_desc_t first_job;
   job_desc_t second_job;
@@ -154,6 +160,7 @@ task automatic test_abort_sweep();
   int passes;
   int base;
   bit long_sequences;
+  bit two_qubit;
   int phase_count[5];
   abort_phase_e phase;
   logic [31:0] missed_before;
@@ -165,6 +172,7 @@ task automatic test_abort_sweep();
   if (!$value$plusargs("STEP=%d", step)) step = 1;
   foreach (phase_count[i]) phase_count[i] = 0;
   long_sequences = $test$plusargs("LONG_SEQUENCES");
+  two_qubit = $test$plusargs("TWO_QUBIT");
   setup(short_cal(16, 4, 6));
   passes = 0;
   for (int reset_on = 1; reset_on >= 0; reset_on--) begin
@@ -176,12 +184,23 @@ task automatic test_abort_sweep();
       second_job = rb_job(201 + passes % 50, 8'h0F, 1, 1, 1);
       second_job.len[0] = 1;
       second_job.reset_en = reset_on;
+      if (two_qubit) begin
+        first_job.mode = 1;
+        first_job.mask = 8'h0F;
+        first_job.len[0] = long_sequences ? 20 : 1;
+        first_job.len[1] = long_sequences ? 60 : 2;
+        first_job.ilv_en = passes % 4 == 3;
+        first_job.ilv_idx = $urandom_range(0, 11519);
+        second_job.mode = 1;
+        second_job.mask = 8'h03;
+      end
       base = u_sb.shots_seen;
       u_axil.read_ok(REG_MISSED_READOUTS, missed_before);
       invalid_before = u_plant.invalid_readouts;
       push(first_job);
       push(second_job);
       `JRB_WAIT_FOR(u_sb.shots_seen >= base + 1 + passes % 3, 20000)
+      if (two_qubit) `JRB_WAIT_FOR(u_sb.state == 2, 20000)  // MEAS beat taken
       repeat (offset) @(posedge clk);
       abort();
       phase = event_phase(abort_cycle);
@@ -199,7 +218,8 @@ task automatic test_abort_sweep();
   end
 
   // a clean job after the last abort
-  first_job = rb_job(250, 8'hFF, 1, 1, 2);
+  first_job = rb_job(250, two_qubit ? 8'h0F : 8'hFF, 1, 1, 2);
+  first_job.mode = two_qubit ? 1 : 0;
   first_job.len[0] = 7;
   first_job.reset_en = 1;
   push(first_job);
@@ -371,33 +391,25 @@ task automatic test_reset_sweep();
 endtask
 
 // RANDOM ABORTS, PUSHES AND BACKPRESSURE
-function automatic job_desc_t random_job(input int id);
+// With two_qubit set the mode is any of the four, RB2 included.
+function automatic job_desc_t random_job(input int id, input bit two_qubit);
   job_desc_t job;
   int mode;
-  mode = $urandom_range(0, 2);
-  mode = (mode == 1) ? 3 : mode;
-  job = rb_job(
-      id,
-      (mode == 3) ? $urandom_range(
-          1, 15
-      ) : $urandom_range(
-          1, 255
-      ),
-      $urandom_range(
-          1, 4
-      ),
-      $urandom_range(
-          1, 3
-      ),
-      $urandom_range(
-          1, 3)
-  );
+  bit pairs;
+  if (two_qubit) mode = $urandom_range(0, 3);
+  else begin
+    mode = $urandom_range(0, 2);
+    mode = (mode == 1) ? 3 : mode;
+  end
+  pairs = mode == 1 || mode == 3;
+  job = rb_job(id, pairs ? $urandom_range(1, 15) : $urandom_range(1, 255), $urandom_range(1, 4),
+               $urandom_range(1, 3), $urandom_range(1, 3));
   job.mode = mode;
   for (int i = 0; i < 16; i++) job.len[i] = $urandom_range(1, 12);
   if ($urandom_range(0, 9) == 0) job.len[0] = $urandom_range(100, 400);
   job.reset_en = $urandom_range(0, 1);
-  job.ilv_en   = (mode == 0) && ($urandom_range(0, 2) == 0);
-  job.ilv_idx  = $urandom_range(0, 23);
+  job.ilv_en   = (mode <= 1) && ($urandom_range(0, 2) == 0);
+  job.ilv_idx  = (mode == 1) ? $urandom_range(0, 11519) : $urandom_range(0, 23);
   return job;
 endfunction
 
@@ -406,6 +418,8 @@ task automatic test_abort_random();
   logic [31:0] status;
   int rounds;
   int aborts;
+  bit two_qubit;
+  two_qubit = $test$plusargs("TWO_QUBIT");
   u_sb.expect_survival = 1;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 12;
   setup(short_cal(16, $urandom_range(0, 3), 8));
@@ -421,7 +435,7 @@ task automatic test_abort_random();
         repeat ($urandom_range(50, 400)) @(posedge clk);
         continue;
       end
-      job = random_job($urandom_range(0, 7));
+      job = random_job($urandom_range(0, 7), two_qubit);
       if ($urandom_range(0, 7) == 0 && status[STATUS_BUSY] && !status[STATUS_ABORTING]) begin
         push_with_abort(job);
         aborts++;

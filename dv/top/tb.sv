@@ -600,6 +600,7 @@ module tb;
   `include "jrb_tb_tests_cases.svh"
   `include "jrb_tb_tests_ready.svh"
   `include "jrb_tb_tests_regs.svh"
+  `include "jrb_tb_tests_mixed.svh"
 
   // MAIN
   initial begin

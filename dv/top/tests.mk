@@ -16,6 +16,15 @@ $(foreach t,$(TOP_TESTS),$(eval $(t)_DUT := jrb_top))
 $(foreach t,$(TOP_TESTS),$(eval $(t)_SEED := 1))
 $(foreach t,$(TOP_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t)))
 
+# two-qubit RB under abort and reset, and the queue of all four modes
+RB2_ABORT_TESTS := top_abort_sweep_rb2 top_reset_sweep_rb2 top_abort_random_rb2
+TESTS += $(RB2_ABORT_TESTS) top_mixed_modes
+$(foreach t,$(RB2_ABORT_TESTS) top_mixed_modes,$(eval $(t)_TOP := tb))
+$(foreach t,$(RB2_ABORT_TESTS) top_mixed_modes,$(eval $(t)_DUT := jrb_top))
+$(foreach t,$(RB2_ABORT_TESTS) top_mixed_modes,$(eval $(t)_SEED := 1))
+$(foreach t,$(RB2_ABORT_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t:_rb2=) +TWO_QUBIT))
+top_mixed_modes_ARGS = $(TOP_ARGS) +TEST=top_mixed_modes
+
 # dumps read by the scripts in dv/analysis
 top_weights_window_ARGS += +DEMOD_DUMP=$(BUILD)/test/top_weights_window.demod
 top_rb1_decay_ARGS += +RECORD_DUMP=$(BUILD)/test/top_rb1_decay.records +WATCHDOG=2500000
