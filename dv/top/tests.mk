@@ -16,13 +16,24 @@ $(foreach t,$(TOP_TESTS),$(eval $(t)_DUT := jrb_top))
 $(foreach t,$(TOP_TESTS),$(eval $(t)_SEED := 1))
 $(foreach t,$(TOP_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t)))
 
+# two-qubit RB
+RB2_TESTS := top_rb2_e2e top_rb2_cross top_rb2_ilv_identity top_rb2_ilv_cz \
+  top_rb2_rejection_boundary top_rb2_backpressure top_rb2_active_reset top_rb2_noise_free
+
+TESTS += $(RB2_TESTS)
+$(foreach t,$(RB2_TESTS),$(eval $(t)_TOP := tb))
+$(foreach t,$(RB2_TESTS),$(eval $(t)_DUT := jrb_top))
+$(foreach t,$(RB2_TESTS),$(eval $(t)_SEED := 1))
+$(foreach t,$(RB2_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t) +WATCHDOG=2000000))
+
 # two-qubit RB under abort and reset, and the queue of all four modes
 RB2_ABORT_TESTS := top_abort_sweep_rb2 top_reset_sweep_rb2 top_abort_random_rb2
 TESTS += $(RB2_ABORT_TESTS) top_mixed_modes
 $(foreach t,$(RB2_ABORT_TESTS) top_mixed_modes,$(eval $(t)_TOP := tb))
 $(foreach t,$(RB2_ABORT_TESTS) top_mixed_modes,$(eval $(t)_DUT := jrb_top))
 $(foreach t,$(RB2_ABORT_TESTS) top_mixed_modes,$(eval $(t)_SEED := 1))
-$(foreach t,$(RB2_ABORT_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t:_rb2=) +TWO_QUBIT))
+$(foreach t,$(RB2_ABORT_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t:_rb2=) +TWO_QUBIT \
+  +WATCHDOG=4000000))
 top_mixed_modes_ARGS = $(TOP_ARGS) +TEST=top_mixed_modes
 
 # dumps read by the scripts in dv/analysis
