@@ -173,7 +173,9 @@ task automatic test_abort_sweep();
   foreach (phase_count[i]) phase_count[i] = 0;
   long_sequences = $test$plusargs("LONG_SEQUENCES");
   two_qubit = $test$plusargs("TWO_QUBIT");
-  setup(short_cal(16, 4, 6));
+  // An abort write takes at least 4 cycles, so counted from the MEAS handshake a readout delay
+  // of 4 would never be hit.
+  setup(short_cal(16, two_qubit ? 12 : 4, 6));
   passes = 0;
   for (int reset_on = 1; reset_on >= 0; reset_on--) begin
     for (int offset = 0; offset < span; offset += step) begin

@@ -51,16 +51,17 @@ top-verilator:
 
 # LONG RANDOM RUNS
 # Outside make test: many seeds of the random abort test with long rounds, the sweeps with
-# long sequences and finer reset steps, and every test that aims an abort, a reset or a push
-# at a point of a shot, on each seed.
+# long sequences and finer reset steps, and on each seed every test that aims an abort, a
+# reset or a push at a point of a shot, with the two-qubit variants and the mixed-mode queue.
 LONG_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
 AIMED_TESTS := top_abort top_adc_stop top_abort_long_readout top_refill_start top_edges \
-  top_straddle top_abort_sweep top_reset_sweep
+  top_straddle top_abort_sweep top_reset_sweep top_mixed_modes top_abort_sweep_rb2 \
+  top_reset_sweep_rb2 top_abort_random_rb2
 LONG_TESTS := $(foreach s,$(LONG_SEEDS),top_abort_random_s$(s)) top_abort_sweep_long \
   top_reset_sweep_long $(foreach t,$(AIMED_TESTS),$(foreach s,$(LONG_SEEDS),$(t)_s$(s)))
 $(foreach t,$(AIMED_TESTS),$(foreach s,$(LONG_SEEDS),$(eval $(t)_s$(s)_SEED := $(s))))
-$(foreach t,$(AIMED_TESTS),$(foreach s,$(LONG_SEEDS),$(eval $(t)_s$(s)_ARGS = $$(TOP_ARGS) \
-  +TEST=$(t) +SEED=$(s))))
+$(foreach t,$(AIMED_TESTS),$(foreach s,$(LONG_SEEDS),$(eval $(t)_s$(s)_ARGS = $$($(t)_ARGS) \
+  +SEED=$(s))))
 
 $(foreach t,$(LONG_TESTS),$(eval $(t)_TOP := tb))
 $(foreach t,$(LONG_TESTS),$(eval $(t)_DUT := jrb_top))
