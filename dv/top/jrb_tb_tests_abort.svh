@@ -345,7 +345,10 @@ task automatic test_reset_sweep();
     job.len[0] = 1;
     job.len[1] = 4;
     job.reset_en = (aim == PHASE_RESET_WAIT) || (pass % 2 == 1);
-    if (two_qubit && job.ilv_en) job.ilv_idx = $urandom_range(0, 11519);
+    if (two_qubit) begin
+      job.ilv_en  = pass % 5 == 4;
+      job.ilv_idx = $urandom_range(0, 11519);
+    end
     push(job);
     job = rb_job(4, 8'h0F, 1, 1, 1);
     job.mode = 3;
@@ -361,12 +364,13 @@ task automatic test_reset_sweep();
     phase_count[phase]++;
     if (!with_abort && aim != AIM_RECORD)
       check(phase == abort_phase_e'(aim), $sformatf(
-            "pass %0d: reset aimed at %s landed in %s", pass, abort_phase_e'(aim).name(), phase.name()));
-    if (!with_abort && aim == AIM_RECORD)
-      check(u_res.record.size() > 0, $sformatf("pass %0d: no record open at the reset", pass));
+            "pass %0d: reset aimed at %s landed in %s", pass, abort_phase_e'(aim).name(),
+            phase.name()));
     cuts_before = u_res.cut_records;
     reset_now(1 + pass % 3);
     if (u_res.cut_records > cuts_before) cut_records++;
+    if (!with_abort && aim == AIM_RECORD)
+      check(u_res.cut_records > cuts_before, $sformatf("pass %0d: the reset cut no record", pass));
 
     access_after_reset(pass);
     write_cal_registers(value);
@@ -408,7 +412,9 @@ function automatic job_desc_t random_job(input int id, input bit two_qubit);
                $urandom_range(1, 3), $urandom_range(1, 3));
   job.mode = mode;
   for (int i = 0; i < 16; i++) job.len[i] = $urandom_range(1, 12);
-  if ($urandom_range(0, 9) == 0) job.len[0] = $urandom_range(100, 400);
+  // two-qubit Cliffords take several times as many beats, so their long sequence is shorter
+  if ($urandom_range(0, 9) == 0) job.len[0] = (mode == 1) ? $urandom_range(40, 150) :
+      $urandom_range(100, 400);
   job.reset_en = $urandom_range(0, 1);
   job.ilv_en   = (mode <= 1) && ($urandom_range(0, 2) == 0);
   job.ilv_idx  = (mode == 1) ? $urandom_range(0, 11519) : $urandom_range(0, 23);
@@ -449,7 +455,7 @@ task automatic test_abort_random();
       end
     end
     u_res.ready_percent = 70;
-    wait_done(200000);
+    wait_done(two_qubit ? 800000 : 200000);
     check_idle($sformatf("round %0d", round));
   end
   $display("[%0d] %0d rounds, %0d aborts", cycle, rounds, aborts);

@@ -33,7 +33,7 @@ $(foreach t,$(RB2_ABORT_TESTS) top_mixed_modes,$(eval $(t)_TOP := tb))
 $(foreach t,$(RB2_ABORT_TESTS) top_mixed_modes,$(eval $(t)_DUT := jrb_top))
 $(foreach t,$(RB2_ABORT_TESTS) top_mixed_modes,$(eval $(t)_SEED := 1))
 $(foreach t,$(RB2_ABORT_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t:_rb2=) +TWO_QUBIT \
-  +WATCHDOG=4000000))
+  +WATCHDOG=8000000))
 top_mixed_modes_ARGS = $(TOP_ARGS) +TEST=top_mixed_modes
 
 # dumps read by the scripts in dv/analysis
