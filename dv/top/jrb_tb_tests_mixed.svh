@@ -1,5 +1,5 @@
 // MIXED-MODE QUEUE
-localparam int MIXED_ROUNDS = 3;
+localparam int MIXED_ROUNDS = 4;
 
 // The first job of a round runs three rounds or sequences, so that it is still running when the
 // last job has been staged.
@@ -30,8 +30,8 @@ function automatic int mixed_shots(input job_desc_t job);
   endcase
 endfunction
 
-// Each round queues one job of each mode, in an order that changes from round to round, so
-// every mode follows another. With TREADY high, the result stream ready and delays of at
+// Each round queues one job of each mode, and the four orders make each mode follow each
+// other mode once. With TREADY high, the result stream ready and delays of at
 // least 128 cycles, the scoreboard requires every shot to start exactly at its end event plus
 // the delay, the first shot of each job included. The last job of a round is pushed in window
 // beat 3 of the first job's last shot, so that window straddles the change to the next job
@@ -39,7 +39,7 @@ endfunction
 task automatic test_mixed_modes();
   cal_t value;
   job_desc_t jobs[4];
-  int modes[MIXED_ROUNDS][4] = '{'{0, 1, 2, 3}, '{3, 0, 1, 2}, '{1, 3, 0, 2}};
+  int modes[MIXED_ROUNDS][4] = '{'{0, 1, 2, 3}, '{1, 3, 0, 2}, '{2, 0, 3, 1}, '{3, 2, 1, 0}};
   int expected_shots;
   int shots_before;
   string label;
