@@ -3,7 +3,7 @@ module jrb_emit_pair_lane
   import jrb_pkg::*;
   import jrb_cliff1_tables_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 16,            // class items held ahead of the partner lane
+    parameter  int unsigned DEPTH = 32,            // class items held ahead of the partner lane
     localparam int unsigned PW    = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -172,9 +172,9 @@ module jrb_emit_pair_lane
     logic  [1:0] layer1_ops;
     logic  [1:0] layer2_ops;
     logic  [2:0] core_ops;
-    logic  [1:0] pending_core;  // pending Z entering the core
-    logic  [1:0] pending_layer2;  // pending Z entering the second layer
-    slot_t       source                                                 [10];
+    logic  [1:0] pending_core;
+    logic  [1:0] pending_layer2;
+    slot_t       source         [10];
     logic  [3:0] position;
 
     layer1_ops = dec_layer1[13:12];
