@@ -1,8 +1,8 @@
 // MIXED-MODE QUEUE
 localparam int MIXED_ROUNDS = 4;
 
-// The first job of a round runs three rounds or sequences, so that it is still running when the
-// last job has been staged.
+// The first job of a round has three sequences (rounds in assignment jobs), so that it still
+// runs when the last job has been staged.
 function automatic job_desc_t mixed_job(input int id, input int mode, input int round,
                                         input bit first);
   job_desc_t job;

@@ -65,8 +65,8 @@ task automatic abort_then_push(input job_desc_t running, input job_desc_t next,
   stage(next);
   u_axil.read_ok(REG_MISSED_READOUTS, missed_before);
   invalid_before = u_plant.invalid_readouts;
-  // window beat 6 from the second shot on, reachable from the posedge after a MEAS handshake
-  // even with RO_DELAY 0
+  // Window beat 6, from the second shot on. With RO_DELAY 0 an aimed write still reaches it
+  // when the window is first seen in the cycle after the MEAS handshake.
   `JRB_WAIT_FOR(u_sb.shots_seen >= 2 + base, 20000)
   if (same_write) begin
     bit order = u_axil.random_order;
