@@ -42,6 +42,7 @@ function automatic int c2_gates(input int idx);
 endfunction
 
 task automatic open_record_dump(input real rate, input real extra);
+  /*verilator no_inline_task*/
   string path;
   if (!$value$plusargs("RECORD_DUMP=%s", path)) return;
   u_res.dump_fd = $fopen(path, "w");
@@ -52,6 +53,7 @@ endtask
 
 // Pulses on each qubit and CZs of every two-qubit Clifford, as a histogram over the group.
 task automatic dump_gate_classes();
+  /*verilator no_inline_task*/
   int count[int];
   if (u_res.dump_fd == 0) return;
   for (int idx = 0; idx < 11520; idx++) begin
@@ -71,6 +73,7 @@ endtask
 // Native gates each pair plays in every block, so the fit can tell the draw of sequences from
 // the draw of errors.
 task automatic dump_block_gates();
+  /*verilator no_inline_task*/
   int seen = u_sb.shots_seen;
   forever begin
     @(posedge clk);
@@ -112,6 +115,7 @@ endfunction
 // Runs one job to its end, with the interleaved gate marked in the plant when extra > 0.
 task automatic run_fit_job(input job_desc_t job, input int lengths[$], input real extra,
                            input longint limit);
+  /*verilator no_inline_task*/
   longint marked_before = u_plant.extra_marked;
   longint expected_marks = 0;
   int gates;
@@ -142,6 +146,7 @@ endtask
 
 // TWO-QUBIT DECAY
 task automatic test_rb2_decay();
+  /*verilator no_inline_task*/
   job_desc_t job;
   real rate;
   int lengths[$] = '{1, 3, 6, 10, 15, 22, 32, 45};
@@ -166,6 +171,7 @@ endtask
 
 // INTERLEAVED X90 WITH EXTRA ERROR, SINGLE-QUBIT RB
 task automatic test_irb1_extra();
+  /*verilator no_inline_task*/
   job_desc_t job;
   real rate;
   real extra;
@@ -191,6 +197,7 @@ endtask
 // INTERLEAVED CZ WITH EXTRA ERROR, TWO-QUBIT RB
 // The reference decay is the one of top_rb2_decay, run at the same rate.
 task automatic test_irb2_cz();
+  /*verilator no_inline_task*/
   job_desc_t job;
   real rate;
   real extra;

@@ -18,6 +18,7 @@ int rb2_stall_base = 0;
 
 // Every RB2 test ends here: no late op, and no error bit beyond those the test expects.
 task automatic rb2_finish(input logic [31:0] expected_err);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   u_axil.read_ok(REG_LATE_OPS, value);
   check(value == 0, $sformatf("LATE_OPS %0d at the end, expected 0", value));
@@ -34,6 +35,7 @@ endtask
 int rb2_recoveries;
 
 task automatic watch_recoveries();
+  /*verilator no_inline_task*/
   int seen = u_sb.shots_seen;
   forever begin
     @(posedge clk);
@@ -63,6 +65,7 @@ endtask
 
 // END TO END
 task automatic test_rb2_e2e();
+  /*verilator no_inline_task*/
   job_desc_t job;
   logic [31:0] value;
   u_sb.expect_survival = 1;
@@ -111,6 +114,7 @@ endtask
 // counts its CZs by qubit pair, so each job must entangle exactly its own pairs.
 task automatic check_cz_pairs(input int baseline[8][8], input int qubit[8], input int unsigned mask,
                               input string label);
+  /*verilator no_inline_task*/
   for (int a = 0; a < 8; a++)
     for (int b = a + 1; b < 8; b++) begin
       int count = u_plant.cz_count[a][b] - baseline[a][b];
@@ -127,6 +131,7 @@ task automatic check_cz_pairs(input int baseline[8][8], input int qubit[8], inpu
 endtask
 
 task automatic test_rb2_cross();
+  /*verilator no_inline_task*/
   job_desc_t job;
   int baseline[8][8];
   int maps[3][8] = '{
@@ -154,6 +159,7 @@ endtask
 
 // INTERLEAVED RB2
 task automatic test_rb2_ilv_identity();
+  /*verilator no_inline_task*/
   job_desc_t job;
   u_sb.expect_survival = 1;
   u_awg.ready_percent  = 90;
@@ -173,6 +179,7 @@ endtask
 // at least that many CZs to its pair.
 task automatic run_ilv_gate(input int id, input string name, input int tableau, input int cores,
                             input int qubit[8]);
+  /*verilator no_inline_task*/
   job_desc_t job;
   int index;
   int entry;
@@ -210,6 +217,7 @@ task automatic run_ilv_gate(input int id, input string name, input int tableau, 
 endtask
 
 task automatic test_rb2_ilv_cz();
+  /*verilator no_inline_task*/
   u_sb.expect_survival = 1;
   u_awg.ready_percent  = 90;
   setup(default_cal());
@@ -229,6 +237,7 @@ endtask
 // In each two-qubit case of the list the pair's first word holds 11,519 and 11,520, in either
 // order, so the block starts with C(11519) whether the rejected candidate comes first or last.
 task automatic test_rb2_rejection_boundary();
+  /*verilator no_inline_task*/
   string path;
   bit ok;
   boundary_case_t cases[$];
@@ -306,6 +315,7 @@ endtask
 // TREADY drops on the beats that start a CZ and once more while it runs, at random, and from
 // every window until after its reset beat.
 task automatic test_rb2_backpressure();
+  /*verilator no_inline_task*/
   job_desc_t job;
   int window_holds;
   int windows_before;
@@ -364,6 +374,7 @@ endtask
 // The noisy plant leaves pairs with one or both qubits excited. Every reset beat must flip
 // exactly the pair qubits that read 1, and nothing on the qubits of disabled pairs.
 task automatic test_rb2_active_reset();
+  /*verilator no_inline_task*/
   job_desc_t job;
   int qubit[8] = '{4, 1, 6, 3, 0, 7, 2, 5};
   logic [7:0] enabled;
@@ -449,6 +460,7 @@ endtask
 // One tableau holds all eight qubits, so entangled pairs come back exactly and every shot
 // must read all ground. The holdoff is exact because TREADY stays high.
 task automatic test_rb2_noise_free();
+  /*verilator no_inline_task*/
   job_desc_t job;
   u_sb.expect_survival = 1;
   u_sb.exact_start = 1;
@@ -475,6 +487,7 @@ endtask
 // Jobs of every mode follow each other without a gap, so the lanes switch between the single-
 // and two-qubit algebra while the previous job's last shot still plays.
 task automatic test_rb2_mixed();
+  /*verilator no_inline_task*/
   job_desc_t job;
   u_sb.expect_survival = 1;
   u_sb.exact_start = 1;
@@ -512,6 +525,7 @@ endtask
 // The flush must drop every Clifford and recovery of the issued shots, so the job after each
 // abort plays exactly the model's beats.
 task automatic test_rb2_abort();
+  /*verilator no_inline_task*/
   job_desc_t job;
   int base;
   u_sb.expect_survival = 1;
@@ -574,6 +588,7 @@ endtask
 // With every op at 4 cycles and an identity interleaved gate, two Cliffords a pair must be
 // expanded for every few beats, which is where ops would first go out late.
 task automatic test_rb2_fast_4096();
+  /*verilator no_inline_task*/
   cal_t value;
   job_desc_t job;
   value = default_cal();
@@ -625,6 +640,7 @@ function automatic job_desc_t random_rb2_job(input int id);
 endfunction
 
 task automatic test_rb2_random();
+  /*verilator no_inline_task*/
   int rounds;
   int jobs;
   int id;
@@ -694,6 +710,7 @@ endfunction
 // The queues fill before a shot starts, and the start waits for 16 ops on every qubit. A gate
 // with all its ops on one qubit makes that qubit's queue run ahead of its partner's.
 task automatic test_rb2_ilv_one_sided();
+  /*verilator no_inline_task*/
   cal_t value;
   job_desc_t job;
   int best[2];
@@ -749,6 +766,7 @@ endtask
 // After each reset the calibration is written again and the next job must play exactly the
 // model's beats, so no pair state may survive the reset.
 task automatic test_rb2_reset();
+  /*verilator no_inline_task*/
   job_desc_t job;
   int base;
   u_sb.expect_survival = 1;
@@ -821,6 +839,7 @@ function automatic job_desc_t random_abort_job(input int id);
 endfunction
 
 task automatic test_rb2_abort_random();
+  /*verilator no_inline_task*/
   job_desc_t job;
   logic [31:0] status;
   int rounds;
@@ -866,6 +885,7 @@ endtask
 // the last counted one keeps its unused beat, so a seventh shot still finds 64 - 48 - 1 beats
 // free and an eighth only 7, and exactly 7 shots run while the stream is held.
 task automatic test_rb2_res_hold();
+  /*verilator no_inline_task*/
   job_desc_t job;
   longint held_from;
   int stopped_at;

@@ -644,6 +644,7 @@ module tb;
   `include "jrb_tb_tests_rb2.svh"
   `include "jrb_tb_tests_fit.svh"
   `include "jrb_tb_tests_banks.svh"
+  `include "jrb_tb_tests_mixed.svh"
 
   // MAIN
   initial begin

@@ -35,6 +35,16 @@ top_assign_banks_DUT := jrb_top
 top_assign_banks_SEED := 1
 top_assign_banks_ARGS = $(TOP_ARGS) +TEST=top_assign_banks
 
+# two-qubit RB under abort and reset, and the queue of all four modes
+RB2_ABORT_TESTS := top_abort_sweep_rb2 top_reset_sweep_rb2 top_abort_random_rb2
+TESTS += $(RB2_ABORT_TESTS) top_mixed_modes
+$(foreach t,$(RB2_ABORT_TESTS) top_mixed_modes,$(eval $(t)_TOP := tb))
+$(foreach t,$(RB2_ABORT_TESTS) top_mixed_modes,$(eval $(t)_DUT := jrb_top))
+$(foreach t,$(RB2_ABORT_TESTS) top_mixed_modes,$(eval $(t)_SEED := 1))
+$(foreach t,$(RB2_ABORT_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t:_rb2=) +TWO_QUBIT \
+  +WATCHDOG=8000000))
+top_mixed_modes_ARGS = $(TOP_ARGS) +TEST=top_mixed_modes
+
 # dumps read by the scripts in dv/analysis
 top_weights_window_ARGS += +DEMOD_DUMP=$(BUILD)/test/top_weights_window.demod
 top_rb1_decay_ARGS += +RECORD_DUMP=$(BUILD)/test/top_rb1_decay.records +WATCHDOG=2500000
@@ -92,11 +102,18 @@ vl-test: top-verilator
 	[ $$both -gt 0 ] && [ $$differ -eq 0 ] && [ $$failed -eq 0 ]
 
 # LONG RANDOM RUNS
-# Outside make test: many seeds of the random abort test with long rounds, and the sweeps with
-# long sequences and finer reset steps.
+# Outside make test: many seeds of the random abort test with long rounds, the sweeps with
+# long sequences and finer reset steps, and on each seed every test that aims an abort, a
+# reset or a push at a point of a shot, with the two-qubit variants and the mixed-mode queue.
 LONG_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
+AIMED_TESTS := top_abort top_adc_stop top_abort_long_readout top_refill_start top_edges \
+  top_straddle top_abort_sweep top_reset_sweep top_mixed_modes top_abort_sweep_rb2 \
+  top_reset_sweep_rb2 top_abort_random_rb2
 LONG_TESTS := $(foreach s,$(LONG_SEEDS),top_abort_random_s$(s)) top_abort_sweep_long \
-  top_reset_sweep_long
+  top_reset_sweep_long $(foreach t,$(AIMED_TESTS),$(foreach s,$(LONG_SEEDS),$(t)_s$(s)))
+$(foreach t,$(AIMED_TESTS),$(foreach s,$(LONG_SEEDS),$(eval $(t)_s$(s)_SEED := $(s))))
+$(foreach t,$(AIMED_TESTS),$(foreach s,$(LONG_SEEDS),$(eval $(t)_s$(s)_ARGS = $$($(t)_ARGS) \
+  +SEED=$(s))))
 
 $(foreach t,$(LONG_TESTS),$(eval $(t)_TOP := tb))
 $(foreach t,$(LONG_TESTS),$(eval $(t)_DUT := jrb_top))
@@ -107,7 +124,7 @@ top_abort_sweep_long_SEED := 2
 top_abort_sweep_long_ARGS = $(TOP_ARGS) +TEST=top_abort_sweep +LONG_SEQUENCES +SPAN=1400 \
   +WATCHDOG=20000000
 top_reset_sweep_long_SEED := 3
-top_reset_sweep_long_ARGS = $(TOP_ARGS) +TEST=top_reset_sweep +SPAN=200 +STEP=2 +WATCHDOG=20000000
+top_reset_sweep_long_ARGS = $(TOP_ARGS) +TEST=top_reset_sweep +SPAN=240 +STEP=2 +WATCHDOG=20000000
 
 .PHONY: long
 long:
