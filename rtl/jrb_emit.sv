@@ -114,6 +114,7 @@ module jrb_emit
   // PAIRS
   logic  [NPAIR-1:0]      pair_desc_valid;
   logic  [NPAIR-1:0]      pair_advance;
+  logic  [   NQ-1:0]      pair_held;
   logic  [NPAIR-1:0]      pair_busy;
   logic  [   NQ-1:0]      pair_wr_valid;
   logic  [   NQ-1:0][2:0] pair_wr_count;
@@ -289,6 +290,7 @@ module jrb_emit
           .wr_count  (pair_wr_count[2*p+1:2*p]),
           .wr_data   (pair_wr_data[2*p+1:2*p]),
           .wr_room   (opq_wr_room[2*p+1:2*p]),
+          .held      (pair_held[2*p+1:2*p]),
           .busy      (pair_busy[p])
       );
     end else begin : g_idle
@@ -300,7 +302,8 @@ module jrb_emit
   end
 
   // SHOT START
-  assign queues_ok = &(~desc[head_slot].lane_en | opq_start_ok);
+  assign queues_ok = &(~desc[head_slot].lane_en | opq_start_ok
+      | (pair_held & {NQ{desc[head_slot].pair}}));
 
   jrb_emit_timeline u_timeline (
       .clk            (clk),

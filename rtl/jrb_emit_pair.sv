@@ -30,7 +30,8 @@ module jrb_emit_pair
     output slot_t [1:0][3:0] wr_data,
     input  logic  [1:0]      wr_room,
 
-    output logic busy
+    output logic [1:0] held,  // lane waits for item room on the other lane
+    output logic       busy
 );
 
   localparam int unsigned CLASSES = 2 ** (C2_W - 4);
@@ -218,6 +219,12 @@ module jrb_emit_pair
       fill_id = desc_id;
     end
   end
+
+  // A lane with fewer than 16 ops queued cannot get more while the other lane's item FIFO
+  // is full, and that lane drains only once the shot plays. The shot start rule counts
+  // such a lane as ready, so a one-sided run of items can never hold a shot back for good.
+  assign held[0] = class_valid && !lane_room[1];
+  assign held[1] = class_valid && !lane_room[0];
 
   assign busy = class_valid || gate_next || (|lane_busy);
 
