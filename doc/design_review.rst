@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by readers who had no part in it.
 They worked concrete cases through the plan and reported the faults they could
 show. The first table holds those findings, the second the cases of a later
-reading of the plan. Each row gives the fix and the test or run that covers it.
+reading of the plan, and the third the review of two later changes. Each row
+gives the fix and the test or run that covers it.
 
 Findings on the architecture
 ----------------------------
@@ -24,20 +25,25 @@ Findings on the architecture
        drive.
      - high
      - Every slot carries the 3-bit CZ partner.
-     - ``plant_identity`` (plant side: CZ by partner on crossing maps); two-qubit RB is refused in this release
+     - ``top_rb2_cross`` (maps (0,1),(4,5), then (0,4),(1,5)), with the
+       scoreboard, the plant and the emitter's checker requiring both CZ
+       slots to name each other; ``plant_identity``
    * - 2
      - With G folded into the random Clifford, G is never played and the
        interleaved decay equals the reference decay.
      - high
      - The algebra folds F = G C into the running product but sends C with an
        interleave flag, and the emitter plays C and then G.
-     - ``top_irb_x90``; the interleaved fit with extra error on G is not run
+     - ``top_irb_x90``; ``top_irb1_extra`` with ``analysis-fit_irb1`` (X90)
+       and ``top_irb2_cz`` with ``analysis-fit_irb2`` (CZ), where the plant
+       adds error on G only and the fit recovers it within 10%
    * - 3
      - A plant with one stabilizer per qubit cannot hold the entangled state
        of two-qubit RB, so noiseless two-qubit RB fails.
      - high
      - The plant keeps one stabilizer tableau over all eight qubits.
-     - ``plant_identity`` (entangled pairs and noise-free two-qubit RB in the plant); no two-qubit fit
+     - ``top_rb2_noise_free`` (every shot survives), ``top_rb2_decay`` with
+       ``analysis-fit_decay2``, ``plant_identity``
    * - 4
      - With eight groups, one shot per block and a slow host, a shot passes
        the room check before the previous shot's records land, and records
@@ -148,3 +154,70 @@ Cases from the second reading
      - The holdoff counts elapsed cycles and compares them with the delay
        register at the time a shot is ready to start.
      - ``top_holdoff_after_reset``
+
+Review of the two-qubit emission and the assignment banks
+---------------------------------------------------------
+
+The two-qubit expansion and the reduction of the assignment banks from four
+to two changed the plan, so the changed sections were read again by a reader
+who had no part in them. Rows 17 to 20 are that reader's findings. Row 21 is
+the case that sets the bank rule. The reader found no fault in the bank rule
+after working aborts, dropped jobs, RB jobs between assignment jobs and a
+stalled result stream through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 17
+     - An abort while a pair fills the next shot leaves that shot's ops in a
+       qubit's decomposition, compaction or write stage with a pending
+       virtual Z, so the next job starts with stale ops and unmatched CZs.
+     - high
+     - Every stage of the pair keeps only the kept shot's entries at a flush,
+       and the pending Z survives only for the kept shot (specification,
+       Gate emitter). The design already did this, and the plan now says so.
+     - ``top_rb2_abort``, ``top_rb2_abort_random``,
+       ``top_abort_random_rb2``
+   * - 18
+     - Returning a credit for every dropped Clifford at a flush, items
+       already past the Clifford buffer included, gives the algebra more
+       credits than buffer entries.
+     - medium
+     - Credits return only for entries dropped from the Clifford buffer. The
+       design already did this, and the emitter's checker bounds the credits
+       by EMIT_IN_DEPTH.
+     - ``top_rb2_abort``, ``top_abort_sweep_rb2``, emitter checker
+   * - 19
+     - With a one-sided interleaved gate, one qubit's queue and item FIFO
+       fill while the other has fewer than 16 ops, so the shot never starts.
+       The chance is about 1e-16 per fill, but a seed that hits it hangs on
+       every run.
+     - low
+     - A pair qubit also counts as ready while the pair waits for item room
+       on the other qubit (specification, Shot start and Gate emitter).
+     - ``top_rb2_ilv_one_sided``. The case is reached only on a copy with
+       2-item FIFOs, where the test hangs without the rule and passes with it
+       (run once by hand)
+   * - 20
+     - The op expansion rule, read literally, puts the pending virtual Z on a
+       CZ slot, where the emission rule and the design put it on the next
+       op that is not a CZ.
+     - low
+     - Op expansion now says that a CZ carries virtual Z 0 and leaves the
+       pending Z unchanged.
+     - every RB2 test (the scoreboard compares every beat with the model)
+   * - 21
+     - With the shortest delays, one ASSIGN2 job on four pairs and then
+       one-shot ASSIGN1 jobs, a third assignment job counts its readouts
+       before the first one's records are out, so two banks are not enough
+       without a rule.
+     - high
+     - The sequencer fetches an assignment job to run only while fewer than
+       two are held (specification, Statistics).
+     - ``top_assign_banks``, the sequencer's and the statistics' checkers

@@ -233,7 +233,9 @@ Op expansion
     order. The decompositions are walked with a pending virtual Z ``p`` that
     starts at 0. An item ``(v, op)`` becomes the op with virtual Z ``(p + v)
     mod 4`` and sets ``p = 0``, and a trailing virtual Z ``u`` sets ``p = (p +
-    u) mod 4``. The MEAS slot of the qubit carries the final ``p``.
+    u) mod 4``. A CZ is the exception: its slot carries virtual Z 0 and it
+    leaves ``p`` unchanged. The MEAS slot of the qubit carries the final
+    ``p``.
 
 Op timing
     Op durations are the registers DUR_X90 (X90 and Y90), DUR_X180 and DUR_CZ.
@@ -296,7 +298,9 @@ Holdoff
 Shot start
     The first beat of a shot is presented in the first cycle in which the
     holdoff has elapsed, the op queue of every enabled qubit holds 16 ops or
-    all of its ops for the shot, the demodulator's combined weights are
+    all of its ops for the shot (a pair qubit also counts while its pair's
+    expansion waits on the other qubit, see Implementation, Gate emitter),
+    the demodulator's combined weights are
     ready (see Implementation, Demodulator), and the shot's result
     reservation is granted (see Results). The reservation is requested only
     once the other three conditions hold, and the grant starts the shot in
@@ -562,8 +566,7 @@ run up to 32 items ahead of the other. We need it because nothing drains
 before a shot starts, and the start rule wants 16 ops in the queue of each
 qubit. A class item can give one qubit 3 ops more than the other, and an
 interleaved gate can have no op on one qubit, so a fill in lockstep can stop
-on the full queue of one qubit before the other has its 16 ops, and the shot
-would then never start. With 32
+on the full queue of one qubit before the other has its 16 ops. With 32
 items of slack the stalled qubit has the ops of at least 16 random Cliffords,
 which fall short of 16 ops with a chance of 1e-16. ``scripts/pair_fill.py``
 models the fill with the most one-sided interleaved gate (3 ops on one
@@ -571,12 +574,23 @@ qubit, none on the other). With one item of slack 26,100 of 300,000 fills
 stop short, with 4 items 730, with 8 items 3, and with 12 items none of
 1,000,000. The script is run by hand and is not part of the test suite.
 
+Because that chance is fixed by the seed, a seed that hit it would stop its
+shot on every run. A pair qubit therefore also counts as ready for the shot
+start while the pair's class stage holds an item and waits for room in the
+other qubit's item FIFO, since that qubit drains only once the shot plays.
+In that case the short qubit can run out of ops after the start, and its
+next op goes out late and is counted (see Late ops).
+
 A CZ issues only in a beat where the other lane of its pair is free with a
 CZ at the head of its queue, and both slots then carry the CZ, each naming
 the other's physical qubit. A lane that waits for its partner's CZ is not
-late. A flush treats the pair's Clifford buffer, the class stage and the
-item FIFOs as it treats a lane, keeping the leading entries of the kept shot
-and returning a credit for every dropped Clifford.
+late. A flush treats every stage of the pair as it treats a lane: the
+Clifford buffer, the class stage, both item FIFOs and the decomposition,
+compaction and write stages of both qubits keep only the entries of the kept
+shot, and a qubit's pending virtual Z survives only when it belongs to the
+kept shot. A credit is returned for every Clifford dropped from the Clifford
+buffer. Cliffords that have left the buffer returned their credit then, so
+dropping their items returns none.
 
 Randomizer
 ~~~~~~~~~~
