@@ -25,15 +25,6 @@ module jrb_emit
 
   localparam int unsigned NDESC = 2;
 
-  // decomposition ROM padded to 32 entries so that every 5-bit read is defined
-  function automatic logic [31:0][13:0] padded_dec();
-    logic [31:0][13:0] rom;
-    for (int i = 0; i < 32; i++) rom[i] = (i < NC1) ? C1_DEC[i] : '0;
-    return rom;
-  endfunction
-
-  localparam logic [31:0][13:0] DEC_ROM = padded_dec();
-
   typedef struct packed {
     tag_t                  tag;
     logic                  reset_en;
@@ -69,7 +60,7 @@ module jrb_emit
       end
     end
     if (s.ilv_en && (s.tag.mode == MODE_RB1) && (s.ilv_idx < CIDX_W'(NC1))) begin
-      d.gate = DEC_ROM[s.ilv_idx[C1_W-1:0]];
+      d.gate = C1_DEC[s.ilv_idx[C1_W-1:0]];
     end
     if (s.ilv_en && d.pair) d.pair_gate = s.ilv_idx;
     return d;

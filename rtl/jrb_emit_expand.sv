@@ -36,15 +36,6 @@ module jrb_emit_expand
 
   localparam logic [13:0] DEC_X180 = {2'd1, 2'd0, OP_X180, 2'd0, OP_NOP, 2'd0};
 
-  // decomposition ROM padded to 32 entries so that every 5-bit read is defined
-  function automatic logic [31:0][13:0] padded_dec();
-    logic [31:0][13:0] rom;
-    for (int i = 0; i < 32; i++) rom[i] = (i < NC1) ? C1_DEC[i] : '0;
-    return rom;
-  endfunction
-
-  localparam logic [31:0][13:0] DEC_ROM = padded_dec();
-
   // INPUT BUFFER
   logic                  in_head_valid;
   cliff_t                in_head;
@@ -131,7 +122,7 @@ module jrb_emit_expand
   always_ff @(posedge clk) begin
     if (take_cliff) begin
       decode_id <= in_head.shot_id;
-      decode_clifford <= (in_head.idx < CIDX_W'(NC1)) ? DEC_ROM[in_head.idx[C1_W-1:0]] : '0;
+      decode_clifford <= (in_head.idx < CIDX_W'(NC1)) ? C1_DEC[in_head.idx[C1_W-1:0]] : '0;
       decode_gate <= desc_gate;
       decode_ilv <= in_head.ilv && !in_head.last;
       decode_last <= in_head.last;

@@ -48,15 +48,6 @@ module jrb_emit_pair_lane
     logic [QW-1:0]       partner;
   } item_t;
 
-  // decomposition ROM padded to 32 entries so that every 5-bit read is defined
-  function automatic logic [31:0][13:0] padded_dec();
-    logic [31:0][13:0] rom;
-    for (int i = 0; i < 32; i++) rom[i] = (i < NC1) ? C1_DEC[i] : '0;
-    return rom;
-  endfunction
-
-  localparam logic [31:0][13:0] DEC_ROM = padded_dec();
-
   // ITEM FIFO
   item_t                mem                                                            [DEPTH];
   logic  [        PW:0] wr_ptr;
@@ -161,8 +152,8 @@ module jrb_emit_pair_lane
       dec_id      <= head.id;
       dec_last    <= head.last;
       dec_core    <= head.core;
-      dec_layer1  <= DEC_ROM[head.layer1];
-      dec_layer2  <= DEC_ROM[head.layer2];
+      dec_layer1  <= C1_DEC[head.layer1];
+      dec_layer2  <= C1_DEC[head.layer2];
       dec_partner <= head.partner;
     end
   end
