@@ -23,13 +23,13 @@ module jrb_emit_inbuf
     input logic [SHOTID_W-1:0] keep_id
 );
 
-  cliff_t        mem           [EMIT_IN_DEPTH];
+  cliff_t        mem                                                            [EMIT_IN_DEPTH];
   logic   [PW:0] count;
   logic   [PW:0] wr_ptr;
   logic   [PW:0] rd_ptr;
   logic   [PW:0] keep_count;
   logic          keep_incoming;
-  logic   [PW:0] freed;
+  logic   [PW:0] flushed;  // entries dropped by the flush of the previous cycle
   logic   [PW:0] owed;
 
   assign count = wr_ptr - rd_ptr;
@@ -51,10 +51,14 @@ module jrb_emit_inbuf
   assign keep_incoming = in_valid && keep && (in_data.shot_id == keep_id) && (keep_count == count);
 
   // CREDITS
-  // Every entry that leaves, popped or flushed, returns one credit a cycle.
-  always_comb begin
-    if (flush) freed = (PW + 1)'(count - keep_count) + (PW + 1)'(in_valid && !keep_incoming);
-    else freed = (PW + 1)'(pop);
+  // Every entry that leaves, popped or flushed, returns one credit a cycle. The count of
+  // flushed entries is registered first, because the keep search and the credit adder do
+  // not fit one cycle. Nothing is popped in a flush cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) flushed <= '0;
+    else if (flush)
+      flushed <= (PW + 1)'(count - keep_count) + (PW + 1)'(in_valid && !keep_incoming);
+    else flushed <= '0;
   end
 
   always_ff @(posedge clk) begin
@@ -69,7 +73,7 @@ module jrb_emit_inbuf
         wr_ptr <= wr_ptr + (PW + 1)'(in_valid);
         rd_ptr <= rd_ptr + (PW + 1)'(pop);
       end
-      owed <= owed + freed - (PW + 1)'(owed != '0);
+      owed <= owed + flushed + (PW + 1)'(pop && !flush) - (PW + 1)'(owed != '0);
     end
   end
 
