@@ -67,61 +67,62 @@ module jrb_emit
   endfunction
 
   // DESCRIPTORS
-  desc_t                  desc            [NDESC];
-  logic  [      1:0]      desc_rd;
-  logic  [      1:0]      desc_wr;
-  logic  [      1:0]      desc_count;
-  logic  [      1:0]      desc_wr_flush;
-  logic                   head_slot;
-  logic                   head_valid;
-  logic                   accept;
-  logic                   start_ready;
-  logic  [      1:0]      abort_wait;
-  logic                   abort_hold;
-  logic                   abort_block;
+  desc_t                     desc            [NDESC];
+  logic  [         1:0]      desc_rd;
+  logic  [         1:0]      desc_wr;
+  logic  [         1:0]      desc_count;
+  logic  [         1:0]      desc_wr_flush;
+  logic                      head_slot;
+  logic                      head_valid;
+  logic                      accept;
+  logic                      start_ready;
+  logic  [         1:0]      abort_wait;
+  logic                      abort_hold;
+  logic                      abort_block;
 
   // LANES
-  logic  [   NQ-1:0][1:0] lane_ptr;
-  logic  [   NQ-1:0]      lane_advance;
-  logic  [   NQ-1:0]      lane_pair;
-  logic  [   NQ-1:0]      single_advance;
-  logic  [   NQ-1:0]      single_busy;
-  logic  [   NQ-1:0]      single_wr_valid;
-  logic  [   NQ-1:0][2:0] single_wr_count;
-  slot_t [   NQ-1:0][3:0] single_wr_data;
-  logic  [   NQ-1:0]      lane_keep;
-  logic  [   NQ-1:0]      opq_wr_valid;
-  logic  [   NQ-1:0][2:0] opq_wr_count;
-  slot_t [   NQ-1:0][3:0] opq_wr_data;
-  logic  [   NQ-1:0]      opq_wr_room;
-  logic  [   NQ-1:0]      opq_start_ok;
-  logic  [   NQ-1:0]      opq_truncate;
-  logic  [   NQ-1:0]      opq_clear;
-  slot_t [   NQ-1:0]      lane_head;
-  logic  [   NQ-1:0]      lane_head_valid;
-  logic  [   NQ-1:0]      lane_pop;
-  logic                   queues_ok;
+  logic  [      NQ-1:0][1:0] lane_ptr;
+  logic  [      NQ-1:0]      lane_advance;
+  logic  [      NQ-1:0]      lane_pair;
+  logic  [      NQ-1:0]      single_advance;
+  logic  [      NQ-1:0]      single_busy;
+  logic  [      NQ-1:0]      single_wr_valid;
+  logic  [      NQ-1:0][2:0] single_wr_count;
+  slot_t [      NQ-1:0][3:0] single_wr_data;
+  logic  [      NQ-1:0]      lane_keep;
+  logic  [SHOTID_W-1:0]      keep_id;
+  logic  [      NQ-1:0]      opq_wr_valid;
+  logic  [      NQ-1:0][2:0] opq_wr_count;
+  slot_t [      NQ-1:0][3:0] opq_wr_data;
+  logic  [      NQ-1:0]      opq_wr_room;
+  logic  [      NQ-1:0]      opq_start_ok;
+  logic  [      NQ-1:0]      opq_truncate;
+  logic  [      NQ-1:0]      opq_clear;
+  slot_t [      NQ-1:0]      lane_head;
+  logic  [      NQ-1:0]      lane_head_valid;
+  logic  [      NQ-1:0]      lane_pop;
+  logic                      queues_ok;
 
   // PAIRS
-  logic  [NPAIR-1:0]      pair_desc_valid;
-  logic  [NPAIR-1:0]      pair_advance;
-  logic  [   NQ-1:0]      pair_held;
-  logic  [NPAIR-1:0]      pair_busy;
-  logic  [   NQ-1:0]      pair_wr_valid;
-  logic  [   NQ-1:0][2:0] pair_wr_count;
-  slot_t [   NQ-1:0][3:0] pair_wr_data;
+  logic  [   NPAIR-1:0]      pair_desc_valid;
+  logic  [   NPAIR-1:0]      pair_advance;
+  logic  [      NQ-1:0]      pair_held;
+  logic  [   NPAIR-1:0]      pair_busy;
+  logic  [      NQ-1:0]      pair_wr_valid;
+  logic  [      NQ-1:0][2:0] pair_wr_count;
+  slot_t [      NQ-1:0][3:0] pair_wr_data;
 
   // TIMELINE
-  logic                   start_allowed;
-  logic                   head_pop;
-  logic                   waiting;
-  logic                   playing;
-  logic                   running;
-  logic                   readout_pending;
-  logic                   quiet;
-  logic                   end_rep;
-  logic                   end_settle;
-  logic                   holdoff_elapsed;
+  logic                      start_allowed;
+  logic                      head_pop;
+  logic                      waiting;
+  logic                      playing;
+  logic                      running;
+  logic                      readout_pending;
+  logic                      quiet;
+  logic                      end_rep;
+  logic                      end_settle;
+  logic                      holdoff_elapsed;
 
   assign desc_count = desc_wr - desc_rd;
   assign head_valid = desc_count != 2'd0;
@@ -184,6 +185,15 @@ module jrb_emit
   assign res.req_beats = desc[head_slot].res_beats;
   assign start_allowed = res.req && res.grant;
 
+  // KEPT SHOT
+  // The id of the kept shot is a register copy of the head's id, to keep the descriptor
+  // select off the flush's keep search. It is used only while the head shot plays, and the
+  // head was already valid in the cycle before its start, so the copy is current then.
+  always_ff @(posedge clk) begin
+    if (!rst_n) keep_id <= '0;
+    else keep_id <= desc[head_slot].tag.shot_id;
+  end
+
   // LANE POINTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -223,7 +233,7 @@ module jrb_emit
         .advance   (single_advance[l]),
         .flush     (flush.flush),
         .keep      (lane_keep[l]),
-        .keep_id   (desc[head_slot].tag.shot_id),
+        .keep_id   (keep_id),
         .wr_valid  (single_wr_valid[l]),
         .wr_count  (single_wr_count[l]),
         .wr_data   (single_wr_data[l]),
@@ -276,7 +286,7 @@ module jrb_emit
           .advance   (pair_advance[p]),
           .flush     (flush.flush),
           .keep      (lane_keep[2*p]),
-          .keep_id   (desc[head_slot].tag.shot_id),
+          .keep_id   (keep_id),
           .wr_valid  (pair_wr_valid[2*p+1:2*p]),
           .wr_count  (pair_wr_count[2*p+1:2*p]),
           .wr_data   (pair_wr_data[2*p+1:2*p]),

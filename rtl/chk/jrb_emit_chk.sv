@@ -25,6 +25,7 @@ module jrb_emit_chk
     input logic                running,
     input logic [SHOTID_W-1:0] head_id,
     input logic [         1:0] desc_count,
+    input logic                kept_id_ok,   // the kept-id copy matches the head while it plays
 
     // RESERVATION AND READOUT
     input logic meas_ready,
@@ -201,10 +202,14 @@ module jrb_emit_chk
     end
   end
 
+  // KEPT SHOT ID
+  assert property (kept_id_ok);
+
 endmodule
 
 bind jrb_emit jrb_emit_chk u_emit_chk (
     .clk(clk),
+    .kept_id_ok(!playing || (keep_id == desc[head_slot].tag.shot_id)),
     .rst_n(rst_n),
     .tvalid(m_axis_awg_tvalid),
     .tready(m_axis_awg_tready),
