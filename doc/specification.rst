@@ -589,8 +589,9 @@ Clifford buffer, the class stage, both item FIFOs and the decomposition,
 compaction and write stages of both qubits keep only the entries of the kept
 shot, and a qubit's pending virtual Z survives only when it belongs to the
 kept shot. A credit is returned for every Clifford dropped from the Clifford
-buffer. Cliffords that have left the buffer returned their credit then, so
-dropping their items returns none.
+buffer, starting the cycle after the flush, for a lane as for a pair.
+Cliffords that have left the buffer returned their credit then, so dropping
+their items returns none.
 
 Randomizer
 ~~~~~~~~~~
