@@ -4,6 +4,8 @@ import sys
 import numpy as np
 from scipy.optimize import curve_fit
 
+from fit_decay2 import survival_by_length
+
 # Pulses of the single-qubit Cliffords in the specification's decomposition table:
 # four take none, sixteen take one and four take two, 1.0 on average.
 PULSE_COUNTS = {0: 4, 1: 16, 2: 4}
@@ -35,29 +37,6 @@ def read_records(path):
     if rate is None or ended != "PASSED" or beats:
         raise ValueError(f"{path}: dump incomplete or written by a failing run")
     return rate, records, pulses
-
-
-def survival_by_length(records):
-    counts = {}
-    for record in records:
-        kind = record[0] >> 60
-        if kind != 1:
-            continue
-        if len(record) != 2:
-            raise ValueError(f"block record of {len(record)} beats")
-        length = (record[0] >> 16) & 0x1FFF
-        shots = record[0] & 0xFFFF
-        survived = record[1] >> 48
-        failed = (record[1] >> 32) & 0xFFFF
-        if survived + failed != shots:
-            raise ValueError(f"length {length}: {survived} + {failed} is not {shots} shots")
-        total = counts.setdefault(length, [0, 0])
-        total[0] += survived
-        total[1] += shots
-    lengths = np.array(sorted(counts), dtype=float)
-    survived = np.array([counts[m][0] for m in sorted(counts)], dtype=float)
-    shots = np.array([counts[m][1] for m in sorted(counts)], dtype=float)
-    return lengths, survived, shots
 
 
 # DEPOLARIZING RATE AND CLIFFORD DECAY
