@@ -184,12 +184,17 @@ Each slot is ``{partner[2:0], vz[1:0], op[2:0]}`` (bits 7:5, 4:3, 2:0).
      - readout pulse
 
 ``vz`` is a virtual Z of ``vz`` quarter turns (``Rz(vz pi/2)``) applied
-before the op. Codes 6 and 7 are never sent.
+before the op. Codes 6 and 7 are never sent. A CZ is always sent in the slots
+of both of its qubits in the same beat, each naming the other as partner,
+with ``vz`` 0. Every other slot has partner 0.
 
 Result records
 --------------
 
 Records are fixed-length sequences of 64-bit beats. Fields not listed are 0.
+The group field is the qubit's group (0 to 7) in single-qubit jobs and the
+pair (0 to 3) in two-qubit jobs, where a shot survives when both qubits of
+the pair read 0.
 
 .. list-table:: Block record (2 beats)
    :header-rows: 1
