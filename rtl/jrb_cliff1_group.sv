@@ -2,7 +2,9 @@
 module jrb_cliff1_group
   import jrb_pkg::*;
   import jrb_cliff1_tables_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = EMIT_IN_DEPTH  // credits, one per emitter buffer entry
+) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  in_valid,
@@ -20,7 +22,7 @@ module jrb_cliff1_group
     input  logic                  credit
 );
 
-  localparam int unsigned CREDIT_W = $clog2(EMIT_IN_DEPTH + 1);
+  localparam int unsigned CREDIT_W = $clog2(DEPTH + 1);
   localparam int unsigned CODES = 2 ** C1_W;
 
   typedef logic [CODES-1:0][CODES-1:0][C1_W-1:0] mul_table_t;
@@ -95,7 +97,7 @@ module jrb_cliff1_group
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      credits <= CREDIT_W'(EMIT_IN_DEPTH);
+      credits <= CREDIT_W'(DEPTH);
     end else begin
       credits <= CREDIT_W'(credits_avail - (CREDIT_W + 1)'(issue_cliff || issue_rec)
                            + (CREDIT_W + 1)'(refund));

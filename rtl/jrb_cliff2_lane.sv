@@ -2,7 +2,9 @@
 module jrb_cliff2_lane
   import jrb_pkg::*;
   import jrb_cliff2_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = EMIT_IN_DEPTH  // credits, one per emitter buffer entry
+) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  in_valid,
@@ -21,7 +23,7 @@ module jrb_cliff2_lane
     input  logic                  credit
 );
 
-  localparam int unsigned CREDIT_W = $clog2(EMIT_IN_DEPTH + 1);
+  localparam int unsigned CREDIT_W = $clog2(DEPTH + 1);
   localparam int unsigned FRONT = TO_TAB_LATENCY + MUL_LATENCY + 1;  // stages ahead of the loop
   localparam int unsigned HEAD = FRONT - 1;
   localparam int unsigned FOLD = TO_TAB_LATENCY - 1;  // stage that feeds the fold
@@ -172,7 +174,7 @@ module jrb_cliff2_lane
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      credits <= CREDIT_W'(EMIT_IN_DEPTH);
+      credits <= CREDIT_W'(DEPTH);
     end else begin
       credits <= CREDIT_W'(credits_avail - (CREDIT_W + 1)'(take) + (CREDIT_W + 1)'(refund));
     end
