@@ -5,6 +5,7 @@ module jrb_ctrl_chk
     input logic                     clk,
     input logic                     rst_n,
     input logic                     job_valid,
+    input logic    [    SLOT_W-1:0] job_slot,
     input logic    [   JOBID_W-1:0] job_id,
     input mode_e                    job_mode,
     input logic    [           2:0] job_queued,
@@ -209,7 +210,102 @@ module jrb_ctrl_chk
   assign_banks :
   assert property (@(posedge clk) disable iff (!rst_n) assign_held <= (PTR_W + 1)'(NBANK));
 
+  // PROGRESS
+  // Shadow of the jobs fetched to run whose last descriptor has not been
+  // loaded, and of the drops owed to an abort. A descriptor is loaded in the
+  // cycle before it is first presented.
+  localparam int unsigned RUN_W = PTR_W + 1;
+
+  logic             shot_seen;
+  logic             fresh;
+  logic             fresh_last;
+  logic [RUN_W-1:0] running_count;
+  logic [RUN_W-1:0] running;
+  logic             run_fetch;
+  logic [RUN_W-1:0] drops;
+  logic [RUN_W-1:0] jobs_held;  // fetched, not retired
+  logic             bank_ok;
+  logic             due_base;
+  logic             waiting;
+
+  assign fresh      = shot_valid && !shot_seen;
+  assign fresh_last = fresh && shot_desc.tag.last_job;
+  assign running    = running_count - RUN_W'(fresh_last);
+  assign run_fetch  = job_fetch && !job_aborting;
+  assign bank_ok    = !(job_mode inside {MODE_ASSIGN1, MODE_ASSIGN2}) || assign_held < (PTR_W + 1)'(NBANK);
+  assign due_base   = job_valid && !job_abort && !job_aborting && bank_ok;
+  assign waiting    = shot_valid && !shot_ready || rcmd_valid && !rcmd_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shot_seen     <= 1'b0;
+      running_count <= '0;
+      drops         <= '0;
+      jobs_held     <= '0;
+    end else begin
+      shot_seen <= shot_valid;
+      if (flush_abort) running_count <= '0;
+      else running_count <= running + RUN_W'(run_fetch);
+      if (flush_abort) drops <= RUN_W'(job_queued);
+      else if (job_fetch && job_aborting) drops <= drops - 1'b1;
+      jobs_held <= jobs_held + RUN_W'(job_fetch) - RUN_W'(job_retire);
+    end
+  end
+
+  // The first descriptor of a fetched job is presented within three cycles of
+  // the fetch, not counting cycles in which a presented item waits for ready.
+  logic              first_open;
+  logic [SLOT_W-1:0] first_slot;
+  logic [       3:0] first_wait;
+  logic              first_seen;
+
+  assign first_seen = fresh && shot_desc.tag.slot == first_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush_abort) begin
+      first_open <= 1'b0;
+      first_wait <= '0;
+    end else if (run_fetch) begin
+      first_open <= 1'b1;
+      first_slot <= job_slot;
+      first_wait <= 4'd1;
+    end else if (first_open && !first_seen) begin
+      if (!waiting) first_wait <= first_wait + 1'b1;
+    end else begin
+      first_open <= 1'b0;
+    end
+  end
+
+  fetch_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) due_base && running == '0 |-> job_fetch);
+
+  fetch_at_last_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    due_base && running == RUN_W'(1) ##1 fresh_last |-> $past(
+      job_fetch
+  ));
+
+  issue_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    running != '0 && !shot_valid && !rcmd_valid && !job_abort && !job_aborting |=> fresh);
+
+  first_shot_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    first_open |-> first_wait < 4'd3 || first_seen && first_wait == 4'd3);
+
+  drop_each_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_aborting && drops != '0 |-> job_valid && job_fetch);
+
+  aborting_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_aborting && !flush_flush && drops == '0 && job_retire && jobs_held == RUN_W'(1) && !job_fetch
+      |=> job_aborting ##1 !job_aborting);
+
   // COVER
+  first_shot_late :
+  cover property (@(posedge clk) disable iff (!rst_n) first_seen && first_open && first_wait == 4'd3);
+
   assign_fetch_waits :
   cover property (@(posedge clk) disable iff (!rst_n)
     job_valid && !job_fetch && !job_aborting && assign_held == (PTR_W + 1)'(NBANK)
@@ -233,6 +329,7 @@ bind jrb_ctrl jrb_ctrl_chk u_ctrl_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .job_valid       (job.valid),
+    .job_slot        (job.slot),
     .job_id          (job.job.job_id),
     .job_mode        (job.job.mode),
     .job_queued      (job.queued),

@@ -31,11 +31,15 @@ module jrb_host_chk
     input logic [                 2:0] job_queued,
     input logic                        job_retire,
     input logic                        fetch_at_head,
+    input job_t                        job_job,
+    input logic [          SLOT_W-1:0] job_slot,
 
     // RESULT FIFO
     input logic                  rec_valid,
     input logic                  rec_ready,
     input logic                  rec_reserved,
+    input logic [   AXIS_DW-1:0] rec_data,
+    input logic                  rec_last,
     input logic                  res_req,
     input logic [           6:0] res_req_beats,
     input logic                  res_grant,
@@ -115,6 +119,56 @@ module jrb_host_chk
       $stable(staged)
   ));
 
+  // JOB QUEUE MODEL
+  // A reference queue of the pushed jobs. The sequencer sees a push one cycle
+  // after it lands, and every fetched job keeps its entry until it retires.
+  localparam int unsigned QCNT_W = $clog2(JOBQ_DEPTH) + 1;
+
+  job_t              ref_job         [JOBQ_DEPTH];
+  logic [QCNT_W-1:0] ref_unfetched;
+  logic [QCNT_W-1:0] ref_fetched;  // fetched, not retired
+  logic              ref_pushed_last;
+  logic [SLOT_W-1:0] ref_push_slot;
+  logic [SLOT_W-1:0] ref_fetch_slot;
+  logic [QCNT_W-1:0] ref_visible;
+  logic              job_take;
+
+  assign ref_visible = ref_unfetched - QCNT_W'(ref_pushed_last);
+  assign job_take    = job_valid && job_fetch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_unfetched   <= '0;
+      ref_fetched     <= '0;
+      ref_pushed_last <= 1'b0;
+      ref_push_slot   <= '0;
+      ref_fetch_slot  <= '0;
+    end else begin
+      ref_unfetched   <= ref_unfetched + QCNT_W'(push) - QCNT_W'(job_take);
+      ref_fetched     <= ref_fetched + QCNT_W'(job_take) - QCNT_W'(job_retire);
+      ref_pushed_last <= push;
+      if (push) begin
+        ref_job[ref_push_slot] <= staged;
+        ref_push_slot          <= ref_push_slot + 1'b1;
+      end
+      if (job_take) ref_fetch_slot <= ref_fetch_slot + 1'b1;
+    end
+  end
+
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (QCNT_W + 1)'(queue_count) == (QCNT_W + 1)'(ref_unfetched) + (QCNT_W + 1)'(ref_fetched));
+  a_queue_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid == (ref_visible != '0));
+  a_queue_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) job_queued == 3'(ref_visible));
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) job_take |-> job_job == ref_job[ref_fetch_slot]);
+  a_queue_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_slot == ref_fetch_slot);
+  a_retire_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n) job_retire |-> ref_fetched != '0);
+
   // RESULT FIFO RESERVATIONS
   // A grant is already counted in reserved when its pulse is seen.
   logic [RESQ_CNT_W:0] reserved_out;
@@ -135,6 +189,70 @@ module jrb_host_chk
   assert property (@(posedge clk) disable iff (!rst_n) res_grant |=> !res_grant);
   a_request_fits :
   assert property (@(posedge clk) disable iff (!rst_n) res_req |-> res_req_beats <= 7'(RESQ_DEPTH));
+  a_unreserved_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid && !rec_reserved |-> rec_last);
+
+  // RESULT FIFO MODEL
+  // Reference counts of the reservations and stored beats, and a reference
+  // copy of every stored beat, checked as it leaves on the result stream.
+  localparam int unsigned RPTR_W = $clog2(RESQ_DEPTH);
+
+  logic [   AXIS_DW:0] ref_beat      [RESQ_DEPTH];  // {last, data}
+  logic [RESQ_CNT_W-1:0] ref_owed;  // granted, not spent or returned
+  logic [RESQ_CNT_W-1:0] ref_stored;  // written, not sent
+  logic [RESQ_CNT_W-1:0] ref_closed;  // stored beats of records whose last beat is in
+  logic [RESQ_CNT_W-1:0] ref_open;  // stored beats of the record being written
+  logic [    RPTR_W-1:0] ref_wr;
+  logic [    RPTR_W-1:0] ref_rd;
+  logic                  ref_write;
+  logic                  ref_send;
+  logic                  idle_last;  // queue empty in the previous cycle
+
+  assign ref_write = rec_valid && rec_ready;
+  assign ref_send  = m_axis_res_tvalid && m_axis_res_tready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_owed   <= '0;
+      ref_stored <= '0;
+      ref_closed <= '0;
+      ref_open   <= '0;
+      ref_wr     <= '0;
+      ref_rd     <= '0;
+      idle_last  <= 1'b0;
+    end else begin
+      ref_owed <= ref_owed + (res_grant ? RESQ_CNT_W'(res_req_beats) : '0) -
+          RESQ_CNT_W'(ref_write && rec_reserved) -
+          (res_release_valid ? RESQ_CNT_W'(res_release_beats) : '0);
+      ref_stored <= ref_stored + RESQ_CNT_W'(ref_write) - RESQ_CNT_W'(ref_send);
+      if (ref_write && rec_last) begin
+        ref_closed <= ref_closed + ref_open + 1'b1 - RESQ_CNT_W'(ref_send);
+        ref_open   <= '0;
+      end else begin
+        ref_closed <= ref_closed - RESQ_CNT_W'(ref_send);
+        if (ref_write) ref_open <= ref_open + 1'b1;
+      end
+      if (ref_write) begin
+        ref_beat[ref_wr] <= {rec_last, rec_data};
+        ref_wr           <= ref_wr + 1'b1;
+      end
+      if (ref_send) ref_rd <= ref_rd + 1'b1;
+      idle_last <= queue_count == '0;
+    end
+  end
+
+  a_reserved_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved == ref_owed);
+  a_occupancy_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy == ref_stored);
+  a_res_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_send |-> {m_axis_res_tlast, m_axis_res_tdata} == ref_beat[ref_rd]);
+  a_res_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_send |-> ref_closed != '0);
+  // every granted reservation has been spent or returned once the queue is empty
+  a_idle_no_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_last && queue_count == '0 |-> reserved == '0);
 
   // WEIGHT WINDOW
   a_weight_idle :
@@ -180,9 +298,13 @@ bind jrb_host jrb_host_chk u_host_chk (
     .job_queued       (job.queued),
     .job_retire       (job.retire),
     .fetch_at_head    (u_jobq.fetch == u_jobq.head),
+    .job_job          (job.job),
+    .job_slot         (job.slot),
     .rec_valid        (rec.valid),
     .rec_ready        (rec.ready),
     .rec_reserved     (rec.reserved),
+    .rec_data         (rec.data),
+    .rec_last         (rec.last),
     .res_req          (res.req),
     .res_req_beats    (res.req_beats),
     .res_grant        (res.grant),
