@@ -1,0 +1,1 @@
+FORMAL_PROOFS += cliff1_credit

@@ -1,0 +1,162 @@
+// Formal harness of the emitter timeline's CZ issue, with the op queue heads left free.
+module emit_cz_formal
+  import jrb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [DUR_W-1:0] dur_x90,
+    input logic [DUR_W-1:0] dur_x180,
+    input logic [DUR_W-1:0] dur_cz,
+
+    input logic                      start_allowed,
+    input logic [        NQ-1:0]     head_lane_en,
+    input logic [        NQ-1:0]     head_phys_en,
+    input logic [        NQ-1:0][QW-1:0] head_sel,
+    input logic                      head_reset_en,
+    input logic [  SHOTID_W-1:0]     head_id,
+
+    input slot_t [NQ-1:0] lane_head,
+    input logic  [NQ-1:0] lane_head_valid,
+
+    input logic                win_end,
+    input logic                abort,
+    input logic                state_valid,
+    input logic                state_invalid,
+    input logic [SHOTID_W-1:0] state_id,
+    input logic [      NQ-1:0] state_bits,
+
+    input logic tready
+);
+
+  logic                     head_pop;
+  logic                     started;
+  logic [     SHOTID_W-1:0] started_id;
+  logic [           NQ-1:0] lane_pop;
+  logic                     meas_pulse;
+  logic                     waiting;
+  logic                     playing;
+  logic                     running;
+  logic                     readout_pending;
+  logic                     quiet;
+  logic                     end_rep;
+  logic                     end_settle;
+  logic [             31:0] late_ops;
+  logic [             31:0] awg_stalls;
+  logic                     tvalid;
+  logic [      AXIS_DW-1:0] tdata;
+  logic                     tuser;
+  logic                     tlast;
+
+  jrb_emit_timeline u_timeline (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dur_x90        (dur_x90),
+      .dur_x180       (dur_x180),
+      .dur_cz         (dur_cz),
+      .start_allowed  (start_allowed),
+      .head_lane_en   (head_lane_en),
+      .head_phys_en   (head_phys_en),
+      .head_sel       (head_sel),
+      .head_reset_en  (head_reset_en),
+      .head_id        (head_id),
+      .head_pop       (head_pop),
+      .started        (started),
+      .started_id     (started_id),
+      .lane_head      (lane_head),
+      .lane_head_valid(lane_head_valid),
+      .lane_pop       (lane_pop),
+      .meas_pulse     (meas_pulse),
+      .win_end        (win_end),
+      .abort          (abort),
+      .state_valid    (state_valid),
+      .state_invalid  (state_invalid),
+      .state_id       (state_id),
+      .state_bits     (state_bits),
+      .waiting        (waiting),
+      .playing        (playing),
+      .running        (running),
+      .readout_pending(readout_pending),
+      .quiet          (quiet),
+      .end_rep        (end_rep),
+      .end_settle     (end_settle),
+      .late_ops       (late_ops),
+      .awg_stalls     (awg_stalls),
+      .tvalid         (tvalid),
+      .tready         (tready),
+      .tdata          (tdata),
+      .tuser          (tuser),
+      .tlast          (tlast)
+  );
+
+  // RESET AT THE START
+  logic first = 1'b1;
+
+  always_ff @(posedge clk) first <= 1'b0;
+
+  always_comb begin
+    if (first) assume (!rst_n);
+  end
+
+  // ENVIRONMENT
+  // The head descriptor maps its enabled lanes one to one onto physical slots, as the
+  // emitter builds it from a qubit map. The pair expander writes a CZ with virtual Z 0,
+  // naming the physical slot of the pair's other lane.
+  logic [NQ-1:0][QW-1:0] phys_of;  // physical slot of each lane
+  logic [NQ-1:0][   3:0] slots_of;  // physical slots mapped to each lane
+
+  always_comb begin
+    phys_of  = '0;
+    slots_of = '0;
+    for (int q = 0; q < NQ; q++) begin
+      if (head_phys_en[q]) begin
+        phys_of[head_sel[q]]  = QW'(q);
+        slots_of[head_sel[q]] = slots_of[head_sel[q]] + 4'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      if (head_phys_en[q]) assume (head_lane_en[head_sel[q]]);
+    end
+    for (int l = 0; l < NQ; l++) begin
+      assume (slots_of[l] == (head_lane_en[l] ? 4'd1 : 4'd0));
+      if (head_lane_en[l] && lane_head_valid[l] && (lane_head[l].op == OP_CZ)) begin
+        assume (lane_head[l].partner == phys_of[l^1]);
+        assume (lane_head[l].vz == 2'd0);
+      end
+      if (lane_head[l].op != OP_CZ) assume (lane_head[l].partner == '0);
+    end
+  end
+
+  // LANE PAIRING
+  // A lane issues a CZ only in the build where the other lane of its pair issues one.
+  for (genvar l = 0; l < NQ; l++) begin : g_lane
+    logic cz_pop;
+
+    assign cz_pop = lane_pop[l] && (lane_head[l].op == OP_CZ);
+
+    a_cz_together :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !cz_pop || (lane_pop[l^1] && (lane_head[l^1].op == OP_CZ)));
+  end
+
+  // BEAT PAIRING
+  // A CZ slot on the AWG names another slot that holds a CZ naming it back.
+  beat_t beat;
+
+  assign beat = tdata;
+
+  for (genvar q = 0; q < NQ; q++) begin : g_slot
+    a_cz_paired :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !tvalid || (beat[q].op != OP_CZ) || ((beat[q].partner != QW'(q))
+        && (beat[beat[q].partner].op == OP_CZ) && (beat[beat[q].partner].partner == QW'(q))
+        && (beat[q].vz == 2'd0)));
+    a_partner_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !tvalid || (beat[q].op == OP_CZ) || (beat[q].partner == '0));
+  end
+
+endmodule
