@@ -2,7 +2,12 @@
 module jrb_emit
   import jrb_pkg::*;
   import jrb_cliff1_tables_pkg::*;
-(
+#(
+    parameter int unsigned IN_DEPTH   = EMIT_IN_DEPTH,  // Clifford buffer of a lane or pair
+    parameter int unsigned OPQ_SIZE   = 2 * OPQ_DEPTH,  // op queue of a lane
+    parameter int unsigned OPQ_START  = OPQ_DEPTH,      // queued ops that allow a shot start
+    parameter int unsigned ITEM_DEPTH = 32              // class items of a pair qubit
+) (
     input logic clk,
     input logic rst_n,
     input cfg_t cfg,
@@ -218,7 +223,9 @@ module jrb_emit
     assign opq_truncate[l] = flush.flush && lane_keep[l];
     assign opq_clear[l] = flush.flush && !lane_keep[l];
 
-    jrb_emit_expand u_expand (
+    jrb_emit_expand #(
+        .IN_DEPTH(IN_DEPTH)
+    ) u_expand (
         .clk       (clk),
         .rst_n     (rst_n),
         .in_valid  (cliff.valid[l]),
@@ -247,7 +254,10 @@ module jrb_emit
     assign opq_wr_count[l] = pair_wr_valid[l] ? pair_wr_count[l] : single_wr_count[l];
     assign opq_wr_data[l]  = pair_wr_valid[l] ? pair_wr_data[l] : single_wr_data[l];
 
-    jrb_emit_opq u_opq (
+    jrb_emit_opq #(
+        .DEPTH(OPQ_SIZE),
+        .START(OPQ_START)
+    ) u_opq (
         .clk       (clk),
         .rst_n     (rst_n),
         .wr_valid  (opq_wr_valid[l]),
@@ -273,7 +283,10 @@ module jrb_emit
       assign pair_desc_valid[p] = (lane_ptr[2*p] != desc_wr) && (lane_ptr[2*p] == lane_ptr[2*p+1])
           && lane_pair[2*p] && !single_busy[2*p] && !single_busy[2*p+1];
 
-      jrb_emit_pair u_pair (
+      jrb_emit_pair #(
+          .IN_DEPTH  (IN_DEPTH),
+          .ITEM_DEPTH(ITEM_DEPTH)
+      ) u_pair (
           .clk       (clk),
           .rst_n     (rst_n),
           .in_valid  (cliff_pair.valid[p]),

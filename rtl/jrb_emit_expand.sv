@@ -2,7 +2,9 @@
 module jrb_emit_expand
   import jrb_pkg::*;
   import jrb_cliff1_tables_pkg::*;
-(
+#(
+    parameter int unsigned IN_DEPTH = EMIT_IN_DEPTH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -89,7 +91,9 @@ module jrb_emit_expand
   assign in_pop  = take_cliff || drop_head;
   assign advance = (take_cliff && in_head.last) || take_prep || skip;
 
-  jrb_emit_inbuf u_inbuf (
+  jrb_emit_inbuf #(
+      .DEPTH(IN_DEPTH)
+  ) u_inbuf (
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (in_valid),

@@ -2,7 +2,8 @@
 module jrb_emit_inbuf
   import jrb_pkg::*;
 #(
-    localparam int unsigned PW = $clog2(EMIT_IN_DEPTH)
+    parameter  int unsigned DEPTH = EMIT_IN_DEPTH,  // a power of two
+    localparam int unsigned PW    = $clog2(DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,7 +24,7 @@ module jrb_emit_inbuf
     input logic [SHOTID_W-1:0] keep_id
 );
 
-  cliff_t        mem                                                            [EMIT_IN_DEPTH];
+  cliff_t        mem                                                            [DEPTH];
   logic   [PW:0] count;
   logic   [PW:0] wr_ptr;
   logic   [PW:0] rd_ptr;
@@ -42,7 +43,7 @@ module jrb_emit_inbuf
     logic run;
     run = keep;
     keep_count = '0;
-    for (int k = 0; k < EMIT_IN_DEPTH; k++) begin
+    for (int k = 0; k < DEPTH; k++) begin
       run = run && ((PW + 1)'(k) < count) && (mem[PW'(rd_ptr+(PW+1)'(k))].shot_id == keep_id);
       if (run) keep_count = (PW + 1)'(k + 1);
     end

@@ -3,6 +3,7 @@ module jrb_emit_opq
   import jrb_pkg::*;
 #(
     parameter  int unsigned DEPTH = 2 * OPQ_DEPTH,
+    parameter  int unsigned START = OPQ_DEPTH,      // entries that allow a shot start
     localparam int unsigned PW    = $clog2(DEPTH)
 ) (
     input logic clk,
@@ -18,7 +19,7 @@ module jrb_emit_opq
     output logic  head_valid,
     output slot_t head,
     input  logic  pop,
-    output logic  start_ok,    // OPQ_DEPTH entries or a whole shot present
+    output logic  start_ok,    // START entries or a whole shot present
 
     // FLUSH
     input logic truncate,  // keep entries up to the first end marker
@@ -50,7 +51,7 @@ module jrb_emit_opq
   assign wr_room = count <= (PW + 1)'(DEPTH - 4);
   assign head_valid = count != '0;
   assign head = mem[rd_ptr[PW-1:0]];
-  assign start_ok = (count >= (PW + 1)'(OPQ_DEPTH)) || (end_count != 2'd0);
+  assign start_ok = (count >= (PW + 1)'(START)) || (end_count != 2'd0);
 
   // WRITE LANES
   always_comb begin

@@ -3,7 +3,10 @@ module jrb_emit_pair
   import jrb_pkg::*;
   import jrb_cliff1_tables_pkg::*;
   import jrb_cliff2_tables_pkg::*;
-(
+#(
+    parameter int unsigned IN_DEPTH   = EMIT_IN_DEPTH,
+    parameter int unsigned ITEM_DEPTH = 32
+) (
     input logic clk,
     input logic rst_n,
 
@@ -88,7 +91,9 @@ module jrb_emit_pair
   logic                          fill_valid;
   logic   [SHOTID_W-1:0]         fill_id;
 
-  jrb_emit_inbuf u_inbuf (
+  jrb_emit_inbuf #(
+      .DEPTH(IN_DEPTH)
+  ) u_inbuf (
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (in_valid),
@@ -163,7 +168,9 @@ module jrb_emit_pair
   // bits 0 to 3 and is merged into the first layer.
   assign pauli = class_signs ^ class_entry[25:22];
 
-  jrb_emit_pair_lane u_first (
+  jrb_emit_pair_lane #(
+      .DEPTH(ITEM_DEPTH)
+  ) u_first (
       .clk         (clk),
       .rst_n       (rst_n),
       .push        (push),
@@ -186,7 +193,9 @@ module jrb_emit_pair
       .busy        (lane_busy[0])
   );
 
-  jrb_emit_pair_lane u_second (
+  jrb_emit_pair_lane #(
+      .DEPTH(ITEM_DEPTH)
+  ) u_second (
       .clk         (clk),
       .rst_n       (rst_n),
       .push        (push),
