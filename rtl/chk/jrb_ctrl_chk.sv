@@ -7,6 +7,7 @@ module jrb_ctrl_chk
     input logic                     job_valid,
     input logic    [   JOBID_W-1:0] job_id,
     input mode_e                    job_mode,
+    input logic    [        NQ-1:0] job_mask,
     input logic    [           2:0] job_queued,
     input logic                     job_fetch,
     input logic                     job_abort,
@@ -227,6 +228,12 @@ module jrb_ctrl_chk
   second_abort :
   cover property (@(posedge clk) disable iff (!rst_n) job_abort && job_aborting);
 
+  // ASSIGN1 job with all eight groups held from fetch while two assignment jobs are held
+  cp_assign_third_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_fetch && !job_aborting && assign_held == (PTR_W + 1)'(NBANK)
+      && job_mode == MODE_ASSIGN1 && job_mask == '1);
+
 endmodule
 
 bind jrb_ctrl jrb_ctrl_chk u_ctrl_chk (
@@ -235,6 +242,7 @@ bind jrb_ctrl jrb_ctrl_chk u_ctrl_chk (
     .job_valid       (job.valid),
     .job_id          (job.job.job_id),
     .job_mode        (job.job.mode),
+    .job_mask        (job.job.mask),
     .job_queued      (job.queued),
     .job_fetch       (job.fetch),
     .job_abort       (job.abort),

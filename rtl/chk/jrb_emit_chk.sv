@@ -1,7 +1,12 @@
 // Assertions on the gate emitter's handshakes, queues and shot sequencing.
 module jrb_emit_chk
   import jrb_pkg::*;
-(
+#(
+    parameter  int unsigned IN_DEPTH = EMIT_IN_DEPTH,
+    parameter  int unsigned OPQ_SIZE = 2 * OPQ_DEPTH,
+    localparam int unsigned IN_W     = $clog2(IN_DEPTH) + 1,
+    localparam int unsigned OPQ_W    = $clog2(OPQ_SIZE) + 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -37,33 +42,40 @@ module jrb_emit_chk
     input logic reset_load,
     input logic state_got,
 
+    // COVER
+    input logic [JOBID_W-1:0] shot_job,
+    input logic [JOBID_W-1:0] meas_job,
+    input logic               playing,
+    input logic [     NQ-1:0] lane_cz,   // free with a CZ at the head of the queue
+    input logic [        3:0] late_inc,
+
     // LANES
-    input logic   [NQ-1:0]                          cliff_valid,
-    input cliff_t [NQ-1:0]                          cliff_data,
-    input logic   [NQ-1:0][$clog2(EMIT_IN_DEPTH):0] in_count,
-    input logic   [NQ-1:0]                          opq_wr_valid,
-    input logic   [NQ-1:0]                          opq_wr_room,
-    input logic   [NQ-1:0][                    1:0] end_count,
-    input logic   [NQ-1:0][                    5:0] opq_count,
-    input logic   [NQ-1:0]                          single_wr_valid,
-    input logic   [NQ-1:0]                          single_busy,
+    input logic   [NQ-1:0]            cliff_valid,
+    input cliff_t [NQ-1:0]            cliff_data,
+    input logic   [NQ-1:0][ IN_W-1:0] in_count,
+    input logic   [NQ-1:0]            opq_wr_valid,
+    input logic   [NQ-1:0]            opq_wr_room,
+    input logic   [NQ-1:0][      1:0] end_count,
+    input logic   [NQ-1:0][OPQ_W-1:0] opq_count,
+    input logic   [NQ-1:0]            single_wr_valid,
+    input logic   [NQ-1:0]            single_busy,
 
     // PAIRS
-    input logic   [   NQ-1:0]                               pair_valid,
-    input cliff_t [   NQ-1:0]                               pair_data,
-    input logic   [NPAIR-1:0][$clog2(EMIT_IN_DEPTH):0]      pair_in_count,
-    input logic   [NPAIR-1:0][$clog2(EMIT_IN_DEPTH):0]      pair_owed,
-    input logic   [NPAIR-1:0]                               pair_desc_valid,
-    input logic   [NPAIR-1:0]                               pair_busy,
-    input logic   [NPAIR-1:0][                    1:0]      pair_wr_valid,
-    input logic   [NPAIR-1:0]                               class_valid,
-    input logic   [NPAIR-1:0]                               class_push,
-    input logic   [NPAIR-1:0][                   25:0]      class_entry,
-    input logic   [NPAIR-1:0][                    1:0]      item_room,
-    input logic   [NPAIR-1:0][                    1:0]      list_valid,
-    input logic   [NPAIR-1:0][                    1:0]      list_done,
-    input logic   [NPAIR-1:0][                    1:0]      list_fire,
-    input logic   [NPAIR-1:0][                    1:0][3:0] list_left
+    input logic   [   NQ-1:0]                pair_valid,
+    input cliff_t [   NQ-1:0]                pair_data,
+    input logic   [NPAIR-1:0][IN_W-1:0]      pair_in_count,
+    input logic   [NPAIR-1:0][IN_W-1:0]      pair_owed,
+    input logic   [NPAIR-1:0]                pair_desc_valid,
+    input logic   [NPAIR-1:0]                pair_busy,
+    input logic   [NPAIR-1:0][     1:0]      pair_wr_valid,
+    input logic   [NPAIR-1:0]                class_valid,
+    input logic   [NPAIR-1:0]                class_push,
+    input logic   [NPAIR-1:0][    25:0]      class_entry,
+    input logic   [NPAIR-1:0][     1:0]      item_room,
+    input logic   [NPAIR-1:0][     1:0]      list_valid,
+    input logic   [NPAIR-1:0][     1:0]      list_done,
+    input logic   [NPAIR-1:0][     1:0]      list_fire,
+    input logic   [NPAIR-1:0][     1:0][3:0] list_left
 );
 
   default clocking cb @(posedge clk);
@@ -148,7 +160,7 @@ module jrb_emit_chk
   // LANES
   for (genvar l = 0; l < NQ; l++) begin : g_lane
     a_credit_room :
-    assert property (cliff_valid[l] |-> in_count[l] < ($clog2(EMIT_IN_DEPTH) + 1)'(EMIT_IN_DEPTH));
+    assert property (cliff_valid[l] |-> in_count[l] < IN_W'(IN_DEPTH));
     a_recovery_alone :
     assert property (cliff_valid[l] && cliff_data[l].last |-> !cliff_data[l].ilv);
     a_opq_room :
@@ -156,7 +168,7 @@ module jrb_emit_chk
     a_end_bound :
     assert property (end_count[l] <= 2'd2);
     a_opq_bound :
-    assert property (opq_count[l] <= 6'd32);
+    assert property (opq_count[l] <= OPQ_W'(OPQ_SIZE));
     a_one_writer :
     assert property (!(single_wr_valid[l] && pair_wr_valid[l/2][l%2]));
     a_one_expander :
@@ -167,13 +179,9 @@ module jrb_emit_chk
   for (genvar p = 0; p < NQ; p++) begin : g_pair
     if (p < NPAIR) begin : g_used
       a_pair_credit_room :
-      assert property (pair_valid[p] |-> pair_in_count[p] < ($clog2(
-          EMIT_IN_DEPTH
-      ) + 1)'(EMIT_IN_DEPTH));
+      assert property (pair_valid[p] |-> pair_in_count[p] < IN_W'(IN_DEPTH));
       a_pair_credit_bound :
-      assert property (pair_in_count[p] + pair_owed[p] <= ($clog2(
-          EMIT_IN_DEPTH
-      ) + 1)'(EMIT_IN_DEPTH));
+      assert property (pair_in_count[p] + pair_owed[p] <= IN_W'(IN_DEPTH));
       a_pair_recovery_alone :
       assert property (pair_valid[p] && pair_data[p].last |-> !pair_data[p].ilv);
       a_pair_index_range :
@@ -205,9 +213,44 @@ module jrb_emit_chk
   // KEPT SHOT ID
   assert property (kept_id_ok);
 
+  // COVER
+  logic               window_open;
+  logic [JOBID_W-1:0] window_job;
+  logic               cz_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) window_open <= 1'b0;
+    else if (meas_pulse) window_open <= 1'b1;
+    else if (win_end) window_open <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (meas_pulse) window_job <= meas_job;
+  end
+
+  always_comb begin
+    cz_wait = 1'b0;
+    for (int l = 0; l < NQ; l++) cz_wait = cz_wait || (lane_cz[l] && !lane_cz[l^1]);
+  end
+
+  // shot of another job accepted between a MEAS handshake and its window end
+  cp_window_straddles_job :
+  cover property (window_open && shot_valid && shot_ready && (shot_job != window_job));
+
+  // TVALID high and TREADY low while a lane holds a ready CZ and its partner lane does not
+  cp_awg_stall_cz_wait :
+  cover property (playing && tvalid && !tready && cz_wait);
+
+  // the late-op counter steps
+  cp_late_op :
+  cover property (late_inc != '0);
+
 endmodule
 
-bind jrb_emit jrb_emit_chk u_emit_chk (
+bind jrb_emit jrb_emit_chk #(
+    .IN_DEPTH(IN_DEPTH),
+    .OPQ_SIZE(OPQ_SIZE)
+) u_emit_chk (
     .clk(clk),
     .kept_id_ok(!playing || (keep_id == desc[head_slot].tag.shot_id)),
     .rst_n(rst_n),
@@ -236,6 +279,11 @@ bind jrb_emit jrb_emit_chk u_emit_chk (
     .readout_pending(readout_pending),
     .reset_load(u_timeline.reset_load),
     .state_got(u_timeline.state_got),
+    .shot_job(shot.shot.tag.job_id),
+    .meas_job(meas.tag.job_id),
+    .playing(playing),
+    .lane_cz(u_timeline.lane_cz),
+    .late_inc(u_timeline.late_inc),
     .cliff_valid(cliff.valid),
     .cliff_data(cliff.data),
     .in_count({

@@ -152,6 +152,11 @@ module jrb_host_chk
       irq_status & irq_mask
   ) != '0));
 
+  // COVER
+  // a shot ready to start waits because the result FIFO has no room for its reservation
+  cp_result_fifo_full_shot_held :
+  cover property (@(posedge clk) disable iff (!rst_n) res_req && !res_grant);
+
 endmodule
 
 bind jrb_host jrb_host_chk u_host_chk (

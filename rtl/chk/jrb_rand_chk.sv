@@ -33,7 +33,9 @@ module jrb_rand_chk
     input logic  [    CPTR_W-1:0]              seed_ptr,
     input logic  [FIFO_DEPTH-1:0]              live,
     input logic  [     PTR_W-1:0]              rptr,
-    input logic  [FIFO_DEPTH-1:0][ENTRY_W-1:0] mem
+    input logic  [FIFO_DEPTH-1:0][ENTRY_W-1:0] mem,
+    input logic  [           3:0][ CIDX_W-1:0] cand,
+    input logic  [           3:0][        2:0] cand_pos     // accepted candidates before it
 );
 
   // Entry layout follows the idx interface payload.
@@ -136,6 +138,42 @@ module jrb_rand_chk
       flush
   ) || flush);
 
+  // COVER
+  // A candidate counts while fewer accepted ones than the Cliffords still due precede it.
+  logic [3:0] draw_24;
+  logic [3:0] draw_23;
+  logic [1:0] draw_11520;
+  logic [1:0] draw_11519;
+  logic [3:0] due;
+
+  always_comb begin
+    for (int j = 0; j < 4; j++) begin
+      due[j] = b_valid && (LEN_W'(cand_pos[j]) < remaining);
+      draw_24[j] = due[j] && (cur_mode == MODE_RB1) && (cand[j] == CIDX_W'(24));
+      draw_23[j] = due[j] && (cur_mode == MODE_RB1) && (cand[j] == CIDX_W'(23));
+    end
+    for (int j = 0; j < 2; j++) begin
+      draw_11520[j] = due[j] && (cur_mode == MODE_RB2) && (cand[j] == CIDX_W'(11520));
+      draw_11519[j] = due[j] && (cur_mode == MODE_RB2) && (cand[j] == CIDX_W'(11519));
+    end
+  end
+
+  // RB1 candidate of 24 (first rejected value) scored before the sequence is complete
+  cp_rand_draw_at_24 :
+  cover property (@(posedge clk) disable iff (!rst_n) draw_24 != '0);
+
+  // RB1 candidate of 23 (last accepted value) scored before the sequence is complete
+  cp_rand_draw_at_23 :
+  cover property (@(posedge clk) disable iff (!rst_n) draw_23 != '0);
+
+  // RB2 candidate of 11520 (first rejected value) scored before the sequence is complete
+  cp_rand_draw_at_11520 :
+  cover property (@(posedge clk) disable iff (!rst_n) draw_11520 != '0);
+
+  // RB2 candidate of 11519 (last accepted value) scored before the sequence is complete
+  cp_rand_draw_at_11519 :
+  cover property (@(posedge clk) disable iff (!rst_n) draw_11519 != '0);
+
 endmodule
 
 bind jrb_rand_lane jrb_rand_chk #(
@@ -168,5 +206,7 @@ bind jrb_rand_lane jrb_rand_chk #(
     .seed_ptr  (seed_ptr),
     .live      (u_fifo.live),
     .rptr      (u_fifo.rptr),
-    .mem       (u_fifo.mem)
+    .mem       (u_fifo.mem),
+    .cand      (cand),
+    .cand_pos  (pos)
 );
