@@ -314,11 +314,30 @@ Shot start
     or at ``E + delay``, whichever is later.
 
 Late ops
-    If a qubit is free while its next op has not reached the emitter, the
-    slot stays NOP and the op starts in the beat after it arrives. Such an op
-    is counted in LATE_OPS when it starts and sets the sticky LATE error bit.
     With op durations of 4 cycles or more the generation path keeps the
-    queues ahead of the timeline, so a late op is not expected.
+    queues ahead of the timeline, so a late op is not expected. The rule
+    below still fixes what goes out when one happens.
+
+    - A qubit is starved in a beat when it is free, it still has ops or its
+      MEAS to play in the shot, and the next of them has not reached the
+      emitter (see Implementation, Gate emitter, for when an op arrives). Its
+      slot in that beat is NOP with virtual Z 0 and partner 0.
+    - A qubit that is free with its CZ ready while the other qubit of the
+      pair is busy or starved waits for it, and it is not starved.
+    - An arrived op starts in the first beat in which the op timing rule
+      allows it, exactly as if it had been there all along. Later ops follow
+      from its actual start, and the MEAS beat is at the largest actual end
+      over the enabled groups. The op contents (op, virtual Z and partner)
+      never change.
+    - An op that starts after its qubit was starved in any beat since the
+      qubit's previous op (or since the shot started) is late. The MEAS slot
+      of a qubit that was starved after its last op is late in the same
+      way, and it delays the MEAS beat. A CZ is late once for each of its
+      qubits that was starved before it.
+    - Each late op adds one to LATE_OPS when its beat is presented, and every
+      change of LATE_OPS sets the sticky LATE error bit. A beat that waits
+      under TREADY low is built once, so a stall neither starves a qubit nor
+      counts twice.
 
 Readout
 -------
@@ -465,6 +484,9 @@ window.
        ``A + 1``
    * - shot start after ``meas.ready`` rises in cycle ``Y``
      - first beat presented no earlier than ``Y + 2``
+   * - late-op count (``status.late_ops``)
+     - steps in the cycle after the beat that holds the late op is first
+       presented
 
 .. list-table:: Buffer depths
    :header-rows: 1
@@ -584,7 +606,19 @@ next op goes out late and is counted (see Late ops).
 A CZ issues only in a beat where the other lane of its pair is free with a
 CZ at the head of its queue, and both slots then carry the CZ, each naming
 the other's physical qubit. A lane that waits for its partner's CZ is not
-late. A flush treats every stage of the pair as it treats a lane: the
+late.
+
+An op reaches the emitter, in the sense of Timeline, Late ops, in the cycle
+it is written into its lane's op queue, and the MEAS of a qubit arrives with
+the lane's end marker. The beat presented in cycle ``P`` is built in cycle
+``P - 1`` (the cycle in which the previous beat is accepted), so an op
+written in cycle ``c`` can be in a beat presented from cycle ``c + 2`` on,
+and a qubit is starved in a beat when its op queue is empty in the cycle the
+beat is built.
+
+The queue depths of the table above are parameters of jrb_emit and its
+submodules, with the table's values as defaults. The emitter's own testbench
+runs smaller ones, at which late ops occur in RB1 and RB2. A flush treats every stage of the pair as it treats a lane: the
 Clifford buffer, the class stage, both item FIFOs and the decomposition,
 compaction and write stages of both qubits keep only the entries of the kept
 shot, and a qubit's pending virtual Z survives only when it belongs to the
