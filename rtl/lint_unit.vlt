@@ -8,3 +8,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/jrb_*_if.sv"
 // There a port named like its interface's own signal (meas, flush) hides it
 // only inside the implicit interface instance.
 lint_off -rule VARHIDDEN -file "*/jrb_*_if.sv"
+
+// The emitter build reads the decomposition and product tables of the
+// single-qubit package, and only the algebra reads its inverse table.
+lint_off -rule UNUSEDPARAM -file "*/jrb_cliff1_tables_pkg.sv" -match "*'C1_INV'*"

@@ -1,0 +1,538 @@
+// Emitter testbench at reduced queue depths, with a Clifford feed slow enough for late ops.
+module tb_emit;
+  import jrb_pkg::*;
+  import jrb_model_dpi::*;
+
+  // REDUCED DEPTHS
+  localparam int unsigned IN_DEPTH = 4;
+  localparam int unsigned OPQ_SIZE = 8;
+  localparam int unsigned OPQ_START = 4;
+  localparam int unsigned ITEM_DEPTH = 2;
+
+  // CALIBRATION, all within the register ranges
+  localparam int unsigned DUR_X90 = 4;
+  localparam int unsigned DUR_X180 = 8;
+  localparam int unsigned DUR_CZ = 6;
+  localparam int unsigned REP_DELAY = 16;
+  localparam int unsigned WINDOW = 8;  // MEAS handshake to window end, cycles
+
+  localparam int unsigned NCHAN = NQ + NPAIR;  // lane channels, then pair channels
+  localparam int unsigned WATCHDOG = 2_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_t cfg;
+  logic tvalid;
+  logic tready;
+  logic [AXIS_DW-1:0] tdata;
+  logic tuser;
+  logic tlast;
+
+  jrb_shot_if shot_bus ();
+  jrb_cliff_if cliff_bus ();
+  jrb_cliff_if pair_bus ();
+  jrb_flush_if flush_bus ();
+  jrb_res_if res_bus ();
+  jrb_meas_if meas_bus ();
+  jrb_state_if state_bus ();
+  jrb_status_if status_bus ();
+
+  jrb_emit #(
+      .IN_DEPTH  (IN_DEPTH),
+      .OPQ_SIZE  (OPQ_SIZE),
+      .OPQ_START (OPQ_START),
+      .ITEM_DEPTH(ITEM_DEPTH)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .shot             (shot_bus.dst),
+      .cliff            (cliff_bus.dst),
+      .cliff_pair       (pair_bus.dst),
+      .flush            (flush_bus.dst),
+      .res              (res_bus.emit),
+      .meas             (meas_bus.emit),
+      .state            (state_bus.dst),
+      .status           (status_bus.emit),
+      .m_axis_awg_tvalid(tvalid),
+      .m_axis_awg_tready(tready),
+      .m_axis_awg_tdata (tdata),
+      .m_axis_awg_tuser (tuser),
+      .m_axis_awg_tlast (tlast)
+  );
+
+  always #1.5 clk = ~clk;
+
+  // Inputs are driven and outputs sampled at the falling edge, labelled with the number of
+  // rising edges seen so far.
+  longint cycle = 0;
+  int errors = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    #(3.0 * WATCHDOG);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG);
+    $error("watchdog");
+    $finish;
+  end
+
+  function automatic void fail(input string what);
+    errors++;
+    $display("TEST FAILED: %s (cycle %0d)", what, cycle);
+    $error("%s", what);
+  endfunction
+
+  // RESERVATION, DEMODULATOR AND DISCRIMINATOR
+  // Every reservation is granted, the weights are always ready and no shot has active reset.
+  assign res_bus.grant = res_bus.req;
+  assign res_bus.release_valid = 1'b0;
+  assign res_bus.release_beats = '0;
+  assign meas_bus.ready = 1'b1;
+  assign state_bus.valid = 1'b0;
+  assign state_bus.invalid = 1'b0;
+  assign state_bus.tag = '0;
+  assign state_bus.state = '0;
+  assign flush_bus.abort = 1'b0;
+  assign flush_bus.flush = 1'b0;
+  assign flush_bus.keep_valid = 1'b0;
+  assign flush_bus.keep_id = '0;
+
+  // SHOTS
+  typedef struct {
+    shot_t desc;
+    logic [NQ-1:0] lane_en;
+    logic [NQ-1:0][QW-1:0] qmap;
+  } shot_rec_t;
+
+  // slots of each physical qubit in play order, MEAS last, by shot id
+  logic [7:0] want[2**SHOTID_W][NQ][$];
+
+  shot_rec_t issue_q[$];  // built, descriptor not yet taken
+  shot_rec_t start_q[$];  // descriptor taken, first beat not yet seen
+  cliff_t feed[NCHAN][$];
+  int gap[NCHAN][$];  // cycles to wait before each Clifford
+  int credits[NCHAN];
+  int wait_left[NCHAN];
+  int slow_max = 0;  // largest random gap of the feed
+  int awg_ready_pct = 100;
+  int shot_count = 0;
+
+  function automatic int duration(input logic [2:0] op);
+    if (op == OP_X180) return DUR_X180;
+    if (op == OP_CZ) return DUR_CZ;
+    return DUR_X90;
+  endfunction
+
+  // One shot from the reference model: its descriptor, its Cliffords on the channels and
+  // the slots each physical qubit must play.
+  function automatic void build_shot(input chandle job, input int mode, input logic [7:0] mask,
+                                     input logic [NQ-1:0][QW-1:0] qmap, input int ilv_en,
+                                     input int ilv_idx, input int job_id, input int slow);
+    shot_rec_t rec;
+    int groups;
+    int beats;
+    logic [SHOTID_W-1:0] id;
+    id = SHOTID_W'(shot_count);
+    rec.desc = '0;
+    rec.desc.tag.shot_id = id;
+    rec.desc.tag.job_id = JOBID_W'(job_id);
+    rec.desc.tag.mode = mode_e'(mode);
+    rec.desc.tag.mask = mask;
+    rec.desc.tag.qmap = qmap;
+    rec.desc.tag.length = LEN_W'(jrb_shot_length(job));
+    rec.desc.ilv_en = ilv_en != 0;
+    rec.desc.ilv_idx = CIDX_W'(ilv_idx);
+    rec.desc.res_beats = 7'd1;
+    rec.qmap = qmap;
+    groups = (mode == MODE_RB2) ? NPAIR : NQ;
+    for (int l = 0; l < NQ; l++) rec.lane_en[l] = (mode == MODE_RB2) ? mask[l/2] : mask[l];
+
+    beats = jrb_shot_beats(job);
+    for (int q = 0; q < NQ; q++) want[id][q].delete();
+    for (int t = 0; t < beats; t++) begin
+      logic [63:0] beat;
+      beat = 64'(jrb_shot_beat(job, t));
+      for (int q = 0; q < NQ; q++) begin
+        if (beat[8*q+:3] != 3'(OP_NOP)) want[id][q].push_back(beat[8*q+:8]);
+      end
+    end
+
+    for (int g = 0; g < groups; g++) begin
+      int channel;
+      int count;
+      if (!mask[g]) continue;
+      channel = (mode == MODE_RB2) ? NQ + g : g;
+      count = jrb_shot_ncliff(job, g);
+      for (int i = 0; i < count - 1; i += (ilv_en != 0) ? 2 : 1) begin
+        cliff_t c;
+        c.shot_id = id;
+        c.idx = CIDX_W'(jrb_shot_cliff(job, g, i));
+        c.ilv = ilv_en != 0;
+        c.last = 1'b0;
+        feed[channel].push_back(c);
+        gap[channel].push_back(slow ? $urandom_range(slow_max) : 0);
+      end
+      begin
+        cliff_t c;
+        c.shot_id = id;
+        c.idx = CIDX_W'(jrb_shot_recovery(job, g));
+        c.ilv = 1'b0;
+        c.last = 1'b1;
+        feed[channel].push_back(c);
+        gap[channel].push_back(slow ? $urandom_range(slow_max) : 0);
+      end
+    end
+    issue_q.push_back(rec);
+    shot_count++;
+  endfunction
+
+  // DRIVERS
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      shot_bus.valid <= 1'b0;
+      cliff_bus.valid <= '0;
+      pair_bus.valid <= '0;
+      tready <= 1'b0;
+      for (int c = 0; c < NCHAN; c++) begin
+        credits[c] = IN_DEPTH;
+        wait_left[c] = 0;
+      end
+    end else begin
+      // shot descriptors, taken at the next rising edge when ready
+      shot_bus.valid = issue_q.size() != 0;
+      if (issue_q.size() != 0) shot_bus.shot = issue_q[0].desc;
+      if (shot_bus.valid && shot_bus.ready) start_q.push_back(issue_q.pop_front());
+
+      // Cliffords, one a credit
+      for (int c = 0; c < NCHAN; c++) begin
+        logic send;
+        logic credit;
+        credit = (c < NQ) ? cliff_bus.credit[c] : pair_bus.credit[c-NQ];
+        if (credit) credits[c]++;
+        send = 1'b0;
+        if (feed[c].size() != 0) begin
+          if (wait_left[c] == 0 && gap[c][0] > 0) begin
+            wait_left[c] = gap[c][0];
+            gap[c][0] = 0;
+          end
+          if (wait_left[c] > 0) wait_left[c]--;
+          else if (credits[c] > 0) send = 1'b1;
+        end
+        if (c < NQ) begin
+          cliff_bus.valid[c] = send;
+          if (send) cliff_bus.data[c] = feed[c][0];
+        end else begin
+          pair_bus.valid[c-NQ] = send;
+          if (send) pair_bus.data[c-NQ] = feed[c][0];
+        end
+        if (send) begin
+          credits[c]--;
+          void'(feed[c].pop_front());
+          void'(gap[c].pop_front());
+        end
+      end
+
+      tready = $urandom_range(99) < awg_ready_pct;
+    end
+  end
+
+  // LATE-OP CHECKER
+  // A model of the timeline written from the late-op rule. An op reaches the emitter when it
+  // is written into its lane's op queue, and can go out from the second cycle after that.
+  typedef struct {
+    logic [7:0] slot;
+    longint written;
+  } arrival_t;
+
+  arrival_t arrived[NQ][$];
+  shot_rec_t current;
+  logic in_shot = 1'b0;
+  logic stalled = 1'b0;  // the beat of the previous cycle waits under TREADY low
+  int beat_index;
+  int free_at[NQ];
+  bit starved[NQ];
+  logic [7:0] played[NQ][$];
+  longint late_want = 0;  // late ops presented so far
+  longint late_seen_from = 0;  // cycle from which LATE_OPS must show late_want
+  longint late_shown = 0;
+  longint late_phase = 0;
+  longint starved_beats = 0;
+  longint meas_late = 0;
+  longint cz_late = 0;
+  longint held_starts = 0;
+  longint win_end_at = -1;
+  longint beats_checked = 0;
+
+  function automatic bit same_slots(input logic [7:0] a[$], input logic [7:0] b[$]);
+    if (a.size() != b.size()) return 0;
+    foreach (a[i]) if (a[i] !== b[i]) return 0;
+    return 1;
+  endfunction
+
+  function automatic logic [7:0] head(input int l);
+    return arrived[l][0].slot;
+  endfunction
+
+  function automatic bit ready_op(input int l);
+    return arrived[l].size() != 0 && arrived[l][0].written <= cycle - 2;
+  endfunction
+
+  function automatic void check_beat();
+    logic [NQ-1:0][7:0] expected;
+    logic [NQ-1:0] issue;
+    logic [NQ-1:0] free;
+    logic [NQ-1:0] have;
+    bit all_done;
+    int late_now;
+
+    if (tuser) begin
+      if (in_shot) fail("first beat of a shot inside another shot");
+      if (start_q.size() == 0) begin
+        fail("shot started without a descriptor");
+        return;
+      end
+      current = start_q.pop_front();
+      in_shot = 1'b1;
+      beat_index = 0;
+      for (int l = 0; l < NQ; l++) begin
+        free_at[l] = 0;
+        starved[l] = 0;
+      end
+      for (int q = 0; q < NQ; q++) played[q].delete();
+    end
+    if (!in_shot) begin
+      fail("AWG beat outside a shot");
+      return;
+    end
+
+    all_done = 1;
+    for (int l = 0; l < NQ; l++) begin
+      free[l] = beat_index >= free_at[l];
+      have[l] = ready_op(l);
+      if (current.lane_en[l] && !(free[l] && have[l] && head(l)[2:0] == 3'(OP_MEAS))) all_done = 0;
+    end
+    for (int l = 0; l < NQ; l++) begin
+      logic [2:0] op;
+      issue[l] = 1'b0;
+      if (!current.lane_en[l] || !free[l] || !have[l]) continue;
+      op = head(l)[2:0];
+      if (all_done) issue[l] = 1'b1;
+      else if (op == 3'(OP_CZ))
+        issue[l] = current.lane_en[l^1] && free[l^1] && have[l^1]
+            && head(l ^ 1)[2:0] == 3'(OP_CZ);
+      else issue[l] = op != 3'(OP_MEAS);
+    end
+
+    expected = '0;
+    late_now = 0;
+    for (int l = 0; l < NQ; l++) begin
+      if (current.lane_en[l] && free[l] && !have[l]) begin
+        starved[l] = 1;
+        starved_beats++;
+      end
+      if (!issue[l]) continue;
+      expected[current.qmap[l]] = head(l);
+      if (starved[l]) begin
+        late_now++;
+        if (all_done) meas_late++;
+        if (head(l)[2:0] == 3'(OP_CZ)) cz_late++;
+        starved[l] = 0;
+      end
+      if (!all_done) free_at[l] = beat_index + duration(head(l)[2:0]);
+      played[current.qmap[l]].push_back(head(l));
+      void'(arrived[l].pop_front());
+    end
+
+    beats_checked++;
+    if (tdata != expected || tuser != (beat_index == 0) || tlast != all_done) begin
+      fail($sformatf("shot %0d beat %0d: %016h tuser %0b tlast %0b, the rule gives %016h tlast %0b",
+                     current.desc.tag.shot_id, beat_index, tdata, tuser, tlast, expected, all_done));
+    end
+    if (late_now != 0) begin
+      late_want += late_now;
+      late_phase += late_now;
+      late_seen_from = cycle + 1;
+    end
+
+    if (all_done) begin
+      for (int q = 0; q < NQ; q++) begin
+        if (!same_slots(played[q], want[current.desc.tag.shot_id][q])) begin
+          fail($sformatf("shot %0d qubit %0d played %p, the model %p", current.desc.tag.shot_id,
+                         q, played[q], want[current.desc.tag.shot_id][q]));
+        end
+      end
+      in_shot = 1'b0;
+    end
+    beat_index++;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // op queue writes of this cycle
+      for (int l = 0; l < NQ; l++) begin
+        if (u_dut.opq_wr_valid[l]) begin
+          for (int k = 0; k < int'(u_dut.opq_wr_count[l]); k++) begin
+            arrived[l].push_back('{u_dut.opq_wr_data[l][k], cycle});
+          end
+        end
+      end
+
+      // a shot that starts on the pair rule with a lane short of its start level
+      if (u_dut.start_allowed
+          && ((u_dut.pair_held & ~u_dut.opq_start_ok & u_dut.desc[u_dut.head_slot].lane_en) != '0))
+        held_starts++;
+
+      // LATE_OPS follows the presented late ops one cycle later
+      if (cycle >= late_seen_from) late_shown = late_want;
+      // After a mismatch the rule's count restarts from the counter, to report each step once.
+      if (status_bus.late_ops != 32'(late_shown)) begin
+        fail($sformatf("LATE_OPS %0d, the rule gives %0d", status_bus.late_ops, late_shown));
+        late_want = late_want - late_shown + longint'(status_bus.late_ops);
+        late_shown = status_bus.late_ops;
+      end
+
+      if (tvalid && !stalled) check_beat();
+      if (!tvalid && in_shot) fail("TVALID low inside a shot");
+    end
+  end
+
+  // Handshakes are taken at the rising edge, after TREADY has been driven.
+  always @(posedge clk) begin
+    stalled <= tvalid && !tready;
+    if (meas_bus.meas) win_end_at <= cycle + WINDOW;
+  end
+
+  // window end a fixed time after the MEAS handshake
+  always @(negedge clk) begin
+    if (!rst_n) meas_bus.win_end <= 1'b0;
+    else meas_bus.win_end <= cycle == win_end_at;
+  end
+
+  // STIMULUS
+  function automatic logic [NQ-1:0][QW-1:0] random_qmap();
+    int order[NQ];
+    logic [NQ-1:0][QW-1:0] qmap;
+    foreach (order[q]) order[q] = q;
+    order.shuffle();
+    foreach (order[q]) qmap[q] = QW'(order[q]);
+    return qmap;
+  endfunction
+
+  // first two-qubit index whose gate has ops on the first qubit only
+  function automatic int one_sided_gate();
+    for (int index = 0; index < NC2; index++) begin
+      int first;
+      first = jrb_c2_dec(index, 0);
+      if (first >= 0 && (first & 15) >= 3 && jrb_c2_dec(index, 1) == 0) return index;
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_drained(input int limit);
+    /*verilator no_inline_task*/
+    longint start;
+    start = cycle;
+    while (issue_q.size() != 0 || start_q.size() != 0 || in_shot || !shot_bus.idle) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        fail("shots did not drain");
+        return;
+      end
+    end
+  endtask
+
+  // Each job plays shots of one mode. A shot is fed in one of three ways: at full rate, with
+  // random gaps on every channel, or with one slow channel.
+  task automatic run_job(input int mode, input int shots, input int ilv_idx, input int seed);
+    /*verilator no_inline_task*/
+    chandle job;
+    logic [7:0] mask;
+    logic [NQ-1:0][QW-1:0] qmap;
+    int length;
+    int ilv_en;
+    late_phase = 0;
+    ilv_en = ilv_idx >= 0;
+    for (int s = 0; s < shots; s++) begin
+      int unsigned packed_qmap;
+      int feed_kind;
+      mask = (mode == MODE_RB2) ? 8'($urandom_range(15, 1)) : 8'($urandom_range(255, 1));
+      if (s < 2) mask = (mode == MODE_RB2) ? 8'h0F : 8'hFF;
+      qmap = random_qmap();
+      packed_qmap = 0;
+      for (int q = 0; q < NQ; q++) packed_qmap |= int'(qmap[q]) << (3 * q);
+      length = (mode == MODE_RB2) ? $urandom_range(12, 3) : $urandom_range(40, 6);
+      job = jrb_job_new(mode, int'(mask), packed_qmap, ilv_en, ilv_en ? ilv_idx : 0, 0, 10 + mode,
+                        1, 1, 1, seed + s, 32'h5A5A_0000 + s);
+      jrb_job_set_len(job, 0, length);
+      jrb_job_set_dur(job, DUR_X90, DUR_X180, DUR_CZ);
+      if (!jrb_job_next_shot(job)) fail("model gave no shot");
+      feed_kind = s % 3;
+      slow_max = (mode == MODE_RB2) ? 100 : (ilv_en ? 30 : 16);
+      awg_ready_pct = (s % 4 == 3) ? 60 : 100;
+      build_shot(job, mode, mask, qmap, ilv_en, ilv_idx, 10 + mode, feed_kind != 0);
+      if (feed_kind == 2) begin
+        // only the last enabled channel stays slow
+        for (int c = 0; c < NCHAN; c++) begin
+          for (int i = 0; i < gap[c].size(); i++) begin
+            if (c != ((mode == MODE_RB2) ? NQ + 3 : NQ - 1)) gap[c][i] = 0;
+          end
+        end
+      end
+      jrb_job_free(job);
+
+      // the next shot is built once this one's descriptor is taken
+      while (issue_q.size() != 0) @(negedge clk);
+    end
+    wait_drained(200000);
+  endtask
+
+  initial begin
+    string test;
+    int gate;
+    if (!$value$plusargs("TEST=%s", test)) test = "late_op";
+    cfg = '0;
+    cfg.dur_x90 = DUR_W'(DUR_X90);
+    cfg.dur_x180 = DUR_W'(DUR_X180);
+    cfg.dur_cz = DUR_W'(DUR_CZ);
+    cfg.rep_delay = REP_W'(REP_DELAY);
+    cfg.settle = SETTLE_W'(REP_DELAY);
+    shot_bus.valid = 1'b0;
+    shot_bus.shot = '0;
+    cliff_bus.valid = '0;
+    cliff_bus.data = '0;
+    pair_bus.valid = '0;
+    pair_bus.data = '0;
+    tready = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    if (test != "late_op") fail({"unknown test ", test});
+
+    // RB1, without and with an interleaved X90
+    run_job(MODE_RB1, 24, -1, 100);
+    $display("RB1: %0d late ops", late_phase);
+    if (late_phase == 0) fail("no late op in RB1");
+    run_job(MODE_RB1, 12, 16, 200);
+    $display("RB1 interleaved: %0d late ops", late_phase);
+
+    // RB2, without and with a gate that plays on the first qubit only
+    run_job(MODE_RB2, 18, -1, 300);
+    $display("RB2: %0d late ops", late_phase);
+    if (late_phase == 0) fail("no late op in RB2");
+    gate = one_sided_gate();
+    if (gate < 0) fail("no one-sided two-qubit gate");
+    run_job(MODE_RB2, 12, gate, 400);
+    $display("RB2 interleaved C(%0d): %0d late ops", gate, late_phase);
+
+    repeat (4) @(negedge clk);
+    $display("%0d shots, %0d beats checked, %0d late ops (%0d MEAS, %0d CZ), %0d starved lane beats",
+             shot_count, beats_checked, late_want, meas_late, cz_late, starved_beats);
+    $display("%0d shots started on the pair rule with a lane below its start level", held_starts);
+    if (status_bus.late_ops != 32'(late_want)) fail("LATE_OPS differs at the end");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
