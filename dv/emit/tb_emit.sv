@@ -487,6 +487,48 @@ module tb_emit;
     wait_drained(200000);
   endtask
 
+  // Fills at full rate with a gate that plays on the first qubit only, from seeds whose first
+  // random Cliffords play few ops on the second qubit. The first qubit's items then fill
+  // their FIFO before the second qubit has its start level, so the shot starts on the pair
+  // rule and the second qubit can run dry.
+  task automatic run_held(input int shots, input int gate, input int seed);
+    /*verilator no_inline_task*/
+    chandle job;
+    logic [NQ-1:0][QW-1:0] qmap;
+    int tries;
+    late_phase = 0;
+    tries = 0;
+    slow_max = 0;
+    awg_ready_pct = 100;
+    for (int s = 0; s < shots; s++) begin
+      int unsigned packed_qmap;
+      int second_ops;
+      qmap = random_qmap();
+      packed_qmap = 0;
+      for (int q = 0; q < NQ; q++) packed_qmap |= int'(qmap[q]) << (3 * q);
+      do begin
+        tries++;
+        job = jrb_job_new(MODE_RB2, 1, packed_qmap, 1, gate, 0, 13, 1, 1, 1, seed + tries,
+                          32'h0F0F_0000);
+        jrb_job_set_len(job, 0, 6);
+        jrb_job_set_dur(job, DUR_X90, DUR_X180, DUR_CZ);
+        void'(jrb_job_next_shot(job));
+        second_ops = 0;
+        for (int i = 0; i < 3; i++) second_ops += jrb_c2_dec(jrb_shot_cliff(job, 0, 2 * i), 1) & 15;
+        if (second_ops >= int'(OPQ_START)) jrb_job_free(job);
+      end while (second_ops >= int'(OPQ_START) && tries < 200000);
+      if (second_ops >= int'(OPQ_START)) begin
+        fail("no seed with a short second qubit");
+        return;
+      end
+      build_shot(job, MODE_RB2, 8'h01, qmap, 1, gate, 13, 0);
+      jrb_job_free(job);
+      while (issue_q.size() != 0) @(negedge clk);
+    end
+    wait_drained(200000);
+    $display("seed search: %0d tries for %0d shots", tries, shots);
+  endtask
+
   initial begin
     string test;
     int gate;
@@ -524,6 +566,9 @@ module tb_emit;
     if (gate < 0) fail("no one-sided two-qubit gate");
     run_job(MODE_RB2, 12, gate, 400);
     $display("RB2 interleaved C(%0d): %0d late ops", gate, late_phase);
+    held_starts = 0;
+    run_held(16, gate, 500);
+    $display("RB2 pair rule: %0d late ops, %0d starts on the pair rule", late_phase, held_starts);
 
     repeat (4) @(negedge clk);
     $display("%0d shots, %0d beats checked, %0d late ops (%0d MEAS, %0d CZ), %0d starved lane beats",
