@@ -163,7 +163,7 @@ module tb_emit;
       int count;
       if (!mask[g]) continue;
       channel = (mode == MODE_RB2) ? NQ + g : g;
-      count = jrb_shot_ncliff(job, g);
+      count   = jrb_shot_ncliff(job, g);
       for (int i = 0; i < count - 1; i += (ilv_en != 0) ? 2 : 1) begin
         cliff_t c;
         c.shot_id = id;
@@ -195,7 +195,7 @@ module tb_emit;
       pair_bus.valid <= '0;
       tready <= 1'b0;
       for (int c = 0; c < NCHAN; c++) begin
-        credits[c] = IN_DEPTH;
+        credits[c]   = IN_DEPTH;
         wait_left[c] = 0;
       end
     end else begin
@@ -274,6 +274,12 @@ module tb_emit;
     return arrived[l][0].slot;
   endfunction
 
+  function automatic logic [2:0] head_op(input int l);
+    logic [7:0] slot;
+    slot = arrived[l][0].slot;
+    return slot[2:0];
+  endfunction
+
   function automatic bit ready_op(input int l);
     return arrived[l].size() != 0 && arrived[l][0].written <= cycle - 2;
   endfunction
@@ -310,17 +316,16 @@ module tb_emit;
     for (int l = 0; l < NQ; l++) begin
       free[l] = beat_index >= free_at[l];
       have[l] = ready_op(l);
-      if (current.lane_en[l] && !(free[l] && have[l] && head(l)[2:0] == 3'(OP_MEAS))) all_done = 0;
+      if (current.lane_en[l] && !(free[l] && have[l] && head_op(l) == 3'(OP_MEAS))) all_done = 0;
     end
     for (int l = 0; l < NQ; l++) begin
       logic [2:0] op;
       issue[l] = 1'b0;
       if (!current.lane_en[l] || !free[l] || !have[l]) continue;
-      op = head(l)[2:0];
+      op = head_op(l);
       if (all_done) issue[l] = 1'b1;
       else if (op == 3'(OP_CZ))
-        issue[l] = current.lane_en[l^1] && free[l^1] && have[l^1]
-            && head(l ^ 1)[2:0] == 3'(OP_CZ);
+        issue[l] = current.lane_en[l^1] && free[l^1] && have[l^1] && head_op(l ^ 1) == 3'(OP_CZ);
       else issue[l] = op != 3'(OP_MEAS);
     end
 
@@ -336,18 +341,26 @@ module tb_emit;
       if (starved[l]) begin
         late_now++;
         if (all_done) meas_late++;
-        if (head(l)[2:0] == 3'(OP_CZ)) cz_late++;
+        if (head_op(l) == 3'(OP_CZ)) cz_late++;
         starved[l] = 0;
       end
-      if (!all_done) free_at[l] = beat_index + duration(head(l)[2:0]);
+      if (!all_done) free_at[l] = beat_index + duration(head_op(l));
       played[current.qmap[l]].push_back(head(l));
       void'(arrived[l].pop_front());
     end
 
     beats_checked++;
     if (tdata != expected || tuser != (beat_index == 0) || tlast != all_done) begin
-      fail($sformatf("shot %0d beat %0d: %016h tuser %0b tlast %0b, the rule gives %016h tlast %0b",
-                     current.desc.tag.shot_id, beat_index, tdata, tuser, tlast, expected, all_done));
+      fail($sformatf(
+           "shot %0d beat %0d: %016h tuser %0b tlast %0b, the rule gives %016h tlast %0b",
+           current.desc.tag.shot_id,
+           beat_index,
+           tdata,
+           tuser,
+           tlast,
+           expected,
+           all_done
+           ));
     end
     if (late_now != 0) begin
       late_want += late_now;
@@ -358,8 +371,13 @@ module tb_emit;
     if (all_done) begin
       for (int q = 0; q < NQ; q++) begin
         if (!same_slots(played[q], want[current.desc.tag.shot_id][q])) begin
-          fail($sformatf("shot %0d qubit %0d played %p, the model %p", current.desc.tag.shot_id,
-                         q, played[q], want[current.desc.tag.shot_id][q]));
+          fail($sformatf(
+               "shot %0d qubit %0d played %p, the model %p",
+               current.desc.tag.shot_id,
+               q,
+               played[q],
+               want[current.desc.tag.shot_id][q]
+               ));
         end
       end
       in_shot = 1'b0;
@@ -388,7 +406,7 @@ module tb_emit;
       // After a mismatch the rule's count restarts from the counter, to report each step once.
       if (status_bus.late_ops != 32'(late_shown)) begin
         fail($sformatf("LATE_OPS %0d, the rule gives %0d", status_bus.late_ops, late_shown));
-        late_want = late_want - late_shown + longint'(status_bus.late_ops);
+        late_want  = late_want - late_shown + longint'(status_bus.late_ops);
         late_shown = status_bus.late_ops;
       end
 
@@ -462,8 +480,20 @@ module tb_emit;
       packed_qmap = 0;
       for (int q = 0; q < NQ; q++) packed_qmap |= int'(qmap[q]) << (3 * q);
       length = (mode == MODE_RB2) ? $urandom_range(12, 3) : $urandom_range(40, 6);
-      job = jrb_job_new(mode, int'(mask), packed_qmap, ilv_en, ilv_en ? ilv_idx : 0, 0, 10 + mode,
-                        1, 1, 1, seed + s, 32'h5A5A_0000 + s);
+      job = jrb_job_new(
+          mode,
+          int'(mask),
+          packed_qmap,
+          ilv_en,
+          ilv_en ? ilv_idx : 0,
+          0,
+          10 + mode,
+          1,
+          1,
+          1,
+          seed + s,
+          32'h5A5A_0000 + s
+      );
       jrb_job_set_len(job, 0, length);
       jrb_job_set_dur(job, DUR_X90, DUR_X180, DUR_CZ);
       if (!jrb_job_next_shot(job)) fail("model gave no shot");
@@ -571,8 +601,9 @@ module tb_emit;
     $display("RB2 pair rule: %0d late ops, %0d starts on the pair rule", late_phase, held_starts);
 
     repeat (4) @(negedge clk);
-    $display("%0d shots, %0d beats checked, %0d late ops (%0d MEAS, %0d CZ), %0d starved lane beats",
-             shot_count, beats_checked, late_want, meas_late, cz_late, starved_beats);
+    $display(
+        "%0d shots, %0d beats checked, %0d late ops (%0d MEAS, %0d CZ), %0d starved lane beats",
+        shot_count, beats_checked, late_want, meas_late, cz_late, starved_beats);
     $display("%0d shots started on the pair rule with a lane below its start level", held_starts);
     if (status_bus.late_ops != 32'(late_want)) fail("LATE_OPS differs at the end");
     if (errors == 0) $display("TEST PASSED");
