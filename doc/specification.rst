@@ -606,7 +606,14 @@ next op goes out late and is counted (see Late ops).
 A CZ issues only in a beat where the other lane of its pair is free with a
 CZ at the head of its queue, and both slots then carry the CZ, each naming
 the other's physical qubit. A lane that waits for its partner's CZ is not
-late.
+late. A flush treats every stage of the pair as it treats a lane: the
+Clifford buffer, the class stage, both item FIFOs and the decomposition,
+compaction and write stages of both qubits keep only the entries of the kept
+shot, and a qubit's pending virtual Z survives only when it belongs to the
+kept shot. A credit is returned for every Clifford dropped from the Clifford
+buffer, starting the cycle after the flush, for a lane as for a pair.
+Cliffords that have left the buffer returned their credit then, so dropping
+their items returns none.
 
 An op reaches the emitter, in the sense of Timeline, Late ops, in the cycle
 it is written into its lane's op queue, and the MEAS of a qubit arrives with
@@ -616,16 +623,9 @@ written in cycle ``c`` can be in a beat presented from cycle ``c + 2`` on,
 and a qubit is starved in a beat when its op queue is empty in the cycle the
 beat is built.
 
-The queue depths of the table above are parameters of jrb_emit and its
+The depths of the Buffer depths table are parameters of jrb_emit and its
 submodules, with the table's values as defaults. The emitter's own testbench
-runs smaller ones, at which late ops occur in RB1 and RB2. A flush treats every stage of the pair as it treats a lane: the
-Clifford buffer, the class stage, both item FIFOs and the decomposition,
-compaction and write stages of both qubits keep only the entries of the kept
-shot, and a qubit's pending virtual Z survives only when it belongs to the
-kept shot. A credit is returned for every Clifford dropped from the Clifford
-buffer, starting the cycle after the flush, for a lane as for a pair.
-Cliffords that have left the buffer returned their credit then, so dropping
-their items returns none.
+runs smaller ones, at which late ops occur in RB1 and RB2.
 
 Randomizer
 ~~~~~~~~~~
