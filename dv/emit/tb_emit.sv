@@ -107,6 +107,7 @@ module tb_emit;
 
   // slots of each physical qubit in play order, MEAS last, by shot id
   logic [7:0] want[2**SHOTID_W][NQ][$];
+  logic [7:0] want_mask[2**SHOTID_W];  // slot bits the model gives
 
   shot_rec_t issue_q[$];  // built, descriptor not yet taken
   shot_rec_t start_q[$];  // descriptor taken, first beat not yet seen
@@ -150,6 +151,7 @@ module tb_emit;
 
     beats = jrb_shot_beats(job);
     for (int q = 0; q < NQ; q++) want[id][q].delete();
+    want_mask[id] = '1;
     for (int t = 0; t < beats; t++) begin
       logic [63:0] beat;
       beat = 64'(jrb_shot_beat(job, t));
@@ -264,9 +266,10 @@ module tb_emit;
   longint win_end_at = -1;
   longint beats_checked = 0;
 
-  function automatic bit same_slots(input logic [7:0] a[$], input logic [7:0] b[$]);
+  function automatic bit same_slots(input logic [7:0] a[$], input logic [7:0] b[$],
+                                    input logic [7:0] mask);
     if (a.size() != b.size()) return 0;
-    foreach (a[i]) if (a[i] !== b[i]) return 0;
+    foreach (a[i]) if ((a[i] & mask) !== (b[i] & mask)) return 0;
     return 1;
   endfunction
 
@@ -370,7 +373,9 @@ module tb_emit;
 
     if (all_done) begin
       for (int q = 0; q < NQ; q++) begin
-        if (!same_slots(played[q], want[current.desc.tag.shot_id][q])) begin
+        if (!same_slots(
+                played[q], want[current.desc.tag.shot_id][q], want_mask[current.desc.tag.shot_id]
+            )) begin
           fail($sformatf(
                "shot %0d qubit %0d played %p, the model %p",
                current.desc.tag.shot_id,
@@ -517,46 +522,106 @@ module tb_emit;
     wait_drained(200000);
   endtask
 
-  // Fills at full rate with a gate that plays on the first qubit only, from seeds whose first
-  // random Cliffords play few ops on the second qubit. The first qubit's items then fill
-  // their FIFO before the second qubit has its start level, so the shot starts on the pair
-  // rule and the second qubit can run dry.
-  task automatic run_held(input int shots, input int gate, input int seed);
+  // op list of one qubit from jrb_c2_dec holds a CZ
+  function automatic bit has_cz(input int packed_ops);
+    for (int i = 0; i < (packed_ops & 15); i++) begin
+      if (((packed_ops >> (4 + 3 * i)) & 7) == int'(OP_CZ)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A pair shot from chosen Cliffords, every one with the interleaved gate. Only op codes
+  // and partners are expected, from the model's decomposition of each Clifford.
+  function automatic void build_pair_shot(input logic [NQ-1:0][QW-1:0] qmap, input int gate,
+                                          input int cliffs[$]);
+    shot_rec_t rec;
+    logic [SHOTID_W-1:0] id;
+    int items[$];
+    int product;
+    id = SHOTID_W'(shot_count);
+    rec.desc = '0;
+    rec.desc.tag.shot_id = id;
+    rec.desc.tag.job_id = JOBID_W'(14);
+    rec.desc.tag.mode = MODE_RB2;
+    rec.desc.tag.mask = 8'h01;
+    rec.desc.tag.qmap = qmap;
+    rec.desc.tag.length = LEN_W'(cliffs.size());
+    rec.desc.ilv_en = 1'b1;
+    rec.desc.ilv_idx = CIDX_W'(gate);
+    rec.desc.res_beats = 7'd1;
+    rec.qmap = qmap;
+    rec.lane_en = 8'h03;
+
+    product = 0;
+    foreach (cliffs[i]) begin
+      cliff_t c;
+      c.shot_id = id;
+      c.idx = CIDX_W'(cliffs[i]);
+      c.ilv = 1'b1;
+      c.last = 1'b0;
+      feed[NQ].push_back(c);
+      gap[NQ].push_back(0);
+      items.push_back(cliffs[i]);
+      items.push_back(gate);
+      product = jrb_c2_mul(jrb_c2_mul(gate, cliffs[i]), product);
+    end
+    begin
+      cliff_t c;
+      c.shot_id = id;
+      c.idx = CIDX_W'(jrb_c2_inv(product));
+      c.ilv = 1'b0;
+      c.last = 1'b1;
+      feed[NQ].push_back(c);
+      gap[NQ].push_back(0);
+      items.push_back(jrb_c2_inv(product));
+    end
+
+    for (int q = 0; q < NQ; q++) want[id][q].delete();
+    want_mask[id] = 8'hE7;
+    for (int k = 0; k < 2; k++) begin
+      logic [QW-1:0] self;
+      logic [QW-1:0] other;
+      self  = qmap[k];
+      other = qmap[1-k];
+      foreach (items[i]) begin
+        int ops;
+        ops = jrb_c2_dec(items[i], k);
+        for (int j = 0; j < (ops & 15); j++) begin
+          logic [2:0] op;
+          op = 3'((ops >> (4 + 3 * j)) & 7);
+          want[id][self].push_back({(op == 3'(OP_CZ)) ? other : 3'd0, 2'd0, op});
+        end
+      end
+      want[id][self].push_back({3'd0, 2'd0, 3'(OP_MEAS)});
+    end
+    issue_q.push_back(rec);
+    shot_count++;
+  endfunction
+
+  // Fills at full rate with a gate that plays on the first qubit only, and random Cliffords
+  // with at most one op and no CZ on the second qubit. The first qubit's items fill their FIFO
+  // before the second qubit has its start level, so the shot starts on the pair rule, and
+  // the second qubit then runs dry while its partner plays the gates.
+  task automatic run_held(input int shots, input int gate);
     /*verilator no_inline_task*/
-    chandle job;
-    logic [NQ-1:0][QW-1:0] qmap;
-    int tries;
+    int pool[$];
     late_phase = 0;
-    tries = 0;
     slow_max = 0;
     awg_ready_pct = 100;
+    for (int index = 0; index < NC2; index++) begin
+      int second;
+      second = jrb_c2_dec(index, 1);
+      if (second >= 0 && (second & 15) <= 1 && !has_cz(second) && !has_cz(jrb_c2_dec(index, 0)))
+        pool.push_back(index);
+    end
     for (int s = 0; s < shots; s++) begin
-      int unsigned packed_qmap;
-      int second_ops;
-      qmap = random_qmap();
-      packed_qmap = 0;
-      for (int q = 0; q < NQ; q++) packed_qmap |= int'(qmap[q]) << (3 * q);
-      do begin
-        tries++;
-        job = jrb_job_new(MODE_RB2, 1, packed_qmap, 1, gate, 0, 13, 1, 1, 1, seed + tries,
-                          32'h0F0F_0000);
-        jrb_job_set_len(job, 0, 6);
-        jrb_job_set_dur(job, DUR_X90, DUR_X180, DUR_CZ);
-        void'(jrb_job_next_shot(job));
-        second_ops = 0;
-        for (int i = 0; i < 3; i++) second_ops += jrb_c2_dec(jrb_shot_cliff(job, 0, 2 * i), 1) & 15;
-        if (second_ops >= int'(OPQ_START)) jrb_job_free(job);
-      end while (second_ops >= int'(OPQ_START) && tries < 200000);
-      if (second_ops >= int'(OPQ_START)) begin
-        fail("no seed with a short second qubit");
-        return;
-      end
-      build_shot(job, MODE_RB2, 8'h01, qmap, 1, gate, 13, 0);
-      jrb_job_free(job);
+      int cliffs[$];
+      repeat ($urandom_range(12, 6)) cliffs.push_back(pool[$urandom_range(pool.size()-1)]);
+      build_pair_shot(random_qmap(), gate, cliffs);
       while (issue_q.size() != 0) @(negedge clk);
     end
     wait_drained(200000);
-    $display("seed search: %0d tries for %0d shots", tries, shots);
+    $display("%0d Cliffords with at most one op and no CZ on the second qubit", pool.size());
   endtask
 
   initial begin
@@ -597,8 +662,10 @@ module tb_emit;
     run_job(MODE_RB2, 12, gate, 400);
     $display("RB2 interleaved C(%0d): %0d late ops", gate, late_phase);
     held_starts = 0;
-    run_held(16, gate, 500);
+    run_held(16, gate);
     $display("RB2 pair rule: %0d late ops, %0d starts on the pair rule", late_phase, held_starts);
+    if (held_starts == 0) fail("no shot started on the pair rule");
+    if (late_phase == 0) fail("no late op after starts on the pair rule");
 
     repeat (4) @(negedge clk);
     $display(
