@@ -484,7 +484,7 @@ module tb_emit;
       qmap = random_qmap();
       packed_qmap = 0;
       for (int q = 0; q < NQ; q++) packed_qmap |= int'(qmap[q]) << (3 * q);
-      length = (mode == MODE_RB2) ? $urandom_range(12, 3) : $urandom_range(40, 6);
+      length = (mode == MODE_RB2) ? $urandom_range(24, 3) : $urandom_range(40, 6);
       job = jrb_job_new(
           mode,
           int'(mask),
@@ -503,14 +503,19 @@ module tb_emit;
       jrb_job_set_dur(job, DUR_X90, DUR_X180, DUR_CZ);
       if (!jrb_job_next_shot(job)) fail("model gave no shot");
       feed_kind = s % 3;
-      slow_max = (mode == MODE_RB2) ? 100 : (ilv_en ? 30 : 16);
+      slow_max = (mode == MODE_RB2) ? 160 : (ilv_en ? 30 : 16);
       awg_ready_pct = (s % 4 == 3) ? 60 : 100;
       build_shot(job, mode, mask, qmap, ilv_en, ilv_idx, 10 + mode, feed_kind != 0);
       if (feed_kind == 2) begin
-        // only the last enabled channel stays slow
+        // only the channel of the first enabled group stays slow
+        int slow_channel;
+        slow_channel = -1;
+        for (int g = NQ - 1; g >= 0; g--) begin
+          if (mask[g]) slow_channel = (mode == MODE_RB2) ? NQ + g : g;
+        end
         for (int c = 0; c < NCHAN; c++) begin
           for (int i = 0; i < gap[c].size(); i++) begin
-            if (c != ((mode == MODE_RB2) ? NQ + 3 : NQ - 1)) gap[c][i] = 0;
+            if (c != slow_channel) gap[c][i] = 0;
           end
         end
       end
