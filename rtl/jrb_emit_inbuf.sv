@@ -2,7 +2,7 @@
 module jrb_emit_inbuf
   import jrb_pkg::*;
 #(
-    parameter  int unsigned DEPTH = EMIT_IN_DEPTH,  // entries and credits
+    parameter  int unsigned DEPTH = EMIT_IN_DEPTH,  // a power of two
     localparam int unsigned PW    = $clog2(DEPTH)
 ) (
     input logic clk,
