@@ -66,6 +66,15 @@ module jrb_cliff1_chk
     a_credit_held :
     assert property (@(posedge clk) disable iff (!rst_n) outstanding[g] <= 4'(EMIT_IN_DEPTH));
 
+    a_credits_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) credits[g] <= $bits(
+        credits[g]
+    )'(EMIT_IN_DEPTH));
+
+    a_send_with_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid[g] |-> outstanding[g] < 4'(EMIT_IN_DEPTH));
+
     a_credit_owed :
     assert property (@(posedge clk) disable iff (!rst_n)
       credit[g] |-> outstanding[g] != '0 || out_valid[g]);
