@@ -10,13 +10,13 @@ module cliff2_credit_formal
     input logic rst_n,
 
     // INDICES
-    input logic                in_valid,
-    input logic [SHOTID_W-1:0] in_shot,
-    input mode_e               in_mode,
-    input logic [    C2_W-1:0] in_idx,
-    input logic                in_last,
-    input logic                in_ilv_en,
-    input logic [    C2_W-1:0] in_ilv_idx,
+    input logic                 in_valid,
+    input logic  [SHOTID_W-1:0] in_shot,
+    input mode_e                in_mode,
+    input logic  [    C2_W-1:0] in_idx,
+    input logic                 in_last,
+    input logic                 in_ilv_en,
+    input logic  [    C2_W-1:0] in_ilv_idx,
 
     // FLUSH, as the algebra and the emitter lane see it
     input logic                flush,

@@ -9,12 +9,12 @@ module emit_cz_formal
     input logic [DUR_W-1:0] dur_x180,
     input logic [DUR_W-1:0] dur_cz,
 
-    input logic                      start_allowed,
-    input logic [        NQ-1:0]     head_lane_en,
-    input logic [        NQ-1:0]     head_phys_en,
-    input logic [        NQ-1:0][QW-1:0] head_sel,
-    input logic                      head_reset_en,
-    input logic [  SHOTID_W-1:0]     head_id,
+    input logic                        start_allowed,
+    input logic [      NQ-1:0]         head_lane_en,
+    input logic [      NQ-1:0]         head_phys_en,
+    input logic [      NQ-1:0][QW-1:0] head_sel,
+    input logic                        head_reset_en,
+    input logic [SHOTID_W-1:0]         head_id,
 
     input slot_t [NQ-1:0] lane_head,
     input logic  [NQ-1:0] lane_head_valid,
@@ -29,24 +29,24 @@ module emit_cz_formal
     input logic tready
 );
 
-  logic                     head_pop;
-  logic                     started;
-  logic [     SHOTID_W-1:0] started_id;
-  logic [           NQ-1:0] lane_pop;
-  logic                     meas_pulse;
-  logic                     waiting;
-  logic                     playing;
-  logic                     running;
-  logic                     readout_pending;
-  logic                     quiet;
-  logic                     end_rep;
-  logic                     end_settle;
-  logic [             31:0] late_ops;
-  logic [             31:0] awg_stalls;
-  logic                     tvalid;
-  logic [      AXIS_DW-1:0] tdata;
-  logic                     tuser;
-  logic                     tlast;
+  logic                head_pop;
+  logic                started;
+  logic [SHOTID_W-1:0] started_id;
+  logic [      NQ-1:0] lane_pop;
+  logic                meas_pulse;
+  logic                waiting;
+  logic                playing;
+  logic                running;
+  logic                readout_pending;
+  logic                quiet;
+  logic                end_rep;
+  logic                end_settle;
+  logic [        31:0] late_ops;
+  logic [        31:0] awg_stalls;
+  logic                tvalid;
+  logic [ AXIS_DW-1:0] tdata;
+  logic                tuser;
+  logic                tlast;
 
   jrb_emit_timeline u_timeline (
       .clk            (clk),
@@ -99,9 +99,10 @@ module emit_cz_formal
   end
 
   // ENVIRONMENT
-  // The head descriptor maps its enabled lanes one to one onto physical slots, as the
-  // emitter builds it from a qubit map. The pair expander writes a CZ with virtual Z 0,
-  // naming the physical slot of the pair's other lane.
+  // While a shot builds beats, its descriptor maps the enabled lanes one to one onto
+  // physical slots, as the emitter builds it from a qubit map. A CZ that the timeline takes
+  // from a queue has virtual Z 0 and names the physical slot of the pair's other lane, as
+  // the pair expander writes it, and every other op names none.
   logic [NQ-1:0][QW-1:0] phys_of;  // physical slot of each lane
   logic [NQ-1:0][   3:0] slots_of;  // physical slots mapped to each lane
 
@@ -118,15 +119,15 @@ module emit_cz_formal
 
   always_comb begin
     for (int q = 0; q < NQ; q++) begin
-      if (head_phys_en[q]) assume (head_lane_en[head_sel[q]]);
+      if (u_timeline.build && head_phys_en[q]) assume (head_lane_en[head_sel[q]]);
     end
     for (int l = 0; l < NQ; l++) begin
-      assume (slots_of[l] == (head_lane_en[l] ? 4'd1 : 4'd0));
-      if (head_lane_en[l] && lane_head_valid[l] && (lane_head[l].op == OP_CZ)) begin
+      if (u_timeline.build) assume (slots_of[l] == (head_lane_en[l] ? 4'd1 : 4'd0));
+      if (lane_pop[l] && (lane_head[l].op == OP_CZ)) begin
         assume (lane_head[l].partner == phys_of[l^1]);
         assume (lane_head[l].vz == 2'd0);
       end
-      if (lane_head[l].op != OP_CZ) assume (lane_head[l].partner == '0);
+      if (lane_pop[l] && (lane_head[l].op != OP_CZ)) assume (lane_head[l].partner == '0);
     end
   end
 

@@ -8,12 +8,12 @@ module emit_inbuf_formal
     input logic clk,
     input logic rst_n,
 
-    input logic                in_valid,
-    input cliff_t              in_data,
-    input logic                pop,
-    input logic                flush,
-    input logic                keep,
-    input logic [SHOTID_W-1:0] keep_id
+    input logic                  in_valid,
+    input cliff_t                in_data,
+    input logic                  pop,
+    input logic                  flush,
+    input logic                  keep,
+    input logic   [SHOTID_W-1:0] keep_id
 );
 
   logic   credit;
@@ -55,9 +55,9 @@ module emit_inbuf_formal
 
   // REFERENCE QUEUE, head at 0
   cliff_t [DEPTH-1:0] ref_q;
-  logic   [   PW:0] ref_count;
-  logic   [   PW:0] ref_kept;  // entries of the kept shot
-  logic             ref_in_kept;
+  logic   [     PW:0] ref_count;
+  logic   [     PW:0] ref_kept;  // entries of the kept shot
+  logic               ref_in_kept;
 
   always_comb begin
     ref_kept = '0;
@@ -152,7 +152,11 @@ module emit_inbuf_formal
     a_only_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
         !flushed_last || ((PW + 1)'(i) >= u_inbuf.count)
-        || (held[i].shot_id == $past(keep_id) && $past(keep)));
+        || (held[i].shot_id == $past(
+        keep_id
+    ) && $past(
+        keep
+    )));
   end
 
 endmodule

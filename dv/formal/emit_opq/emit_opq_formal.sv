@@ -2,9 +2,9 @@
 module emit_opq_formal
   import jrb_pkg::*;
 #(
-    parameter  int unsigned DEPTH       = 8,
-    parameter  int unsigned START_LEVEL = 4,
-    localparam int unsigned PW          = $clog2(DEPTH)
+    parameter  int unsigned DEPTH = 8,
+    parameter  int unsigned START = 4,
+    localparam int unsigned PW    = $clog2(DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,8 +23,8 @@ module emit_opq_formal
   logic  start_ok;
 
   jrb_emit_opq #(
-      .DEPTH      (DEPTH),
-      .START_LEVEL(START_LEVEL)
+      .DEPTH(DEPTH),
+      .START(START)
   ) u_opq (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -51,12 +51,12 @@ module emit_opq_formal
 
   // REFERENCE QUEUE, head at 0
   slot_t [DEPTH-1:0] ref_q;
-  logic [PW:0] ref_count;
-  logic [PW:0] ref_ends;  // end markers queued
-  logic [PW:0] ref_end_pos    [2];  // offsets of the first two markers
-  logic        ref_pop;
-  logic        ref_pop_end;
-  logic [PW:0] ref_write_ends;
+  logic  [     PW:0] ref_count;
+  logic  [     PW:0] ref_ends;  // end markers queued
+  logic  [     PW:0] ref_end_pos                     [2];  // offsets of the first two markers
+  logic              ref_pop;
+  logic              ref_pop_end;
+  logic  [     PW:0] ref_write_ends;
 
   always_comb begin
     ref_ends = '0;
@@ -137,7 +137,7 @@ module emit_opq_formal
   assert property (@(posedge clk) disable iff (!rst_n) (PW + 1)'(u_opq.end_count) == ref_ends);
   a_start_ref :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_ok == ((ref_count >= (PW + 1)'(START_LEVEL)) || (ref_ends != '0)));
+      start_ok == ((ref_count >= (PW + 1)'(START)) || (ref_ends != '0)));
 
   for (genvar e = 0; e < 2; e++) begin : g_end
     a_end_ptr_ref :
