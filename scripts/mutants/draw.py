@@ -5,6 +5,7 @@ import glob
 import hashlib
 import math
 import os
+import re
 import subprocess
 import sys
 import tempfile
@@ -190,6 +191,7 @@ def scan(path):
     statement_if = False
     for number, text in enumerate(lines, start=1):
         code, comment, in_block = split_comment(text, in_block)
+        code = re.sub(r"\(\*\s.*?\s\*\)", " ", code)  # attributes such as (* keep *)
         stripped = code.strip()
         if not stripped:
             continue
@@ -335,7 +337,7 @@ def shuffle(keys, count, label):
     return result.stdout.split()
 
 
-def draw(root, units, shares, first_row, taken, added=None):
+def draw(root, units, shares, first_row, taken, added=None, only=None):
     pools = {}
     for unit in units:
         pools[unit] = {"control": [], "datapath": []}
@@ -346,6 +348,8 @@ def draw(root, units, shares, first_row, taken, added=None):
     all_lines = control_lines + sum(len(pools[u]["datapath"]) for u in units)
     control_target = total // 2 + (total % 2 if 2 * control_lines >= all_lines else 0)
     split = split_classes(shares, pools, control_target)
+    if only:
+        split = {u: {k: shares[u] if k == only else 0 for k in ("control", "datapath")} for u in units}
     rows = []
     row = first_row
     for unit in units:
@@ -394,7 +398,9 @@ def main():
     parser.add_argument("--prune", metavar="RESULTS", help="remove rows that did not build or lost their line")
     parser.add_argument("--since", metavar="REV", help="draw only from lines added since REV")
     parser.add_argument("--count", type=int, help="rows to draw with --since")
-    parser.add_argument("--units", nargs="+", metavar="UNIT", help="units to draw from with --since")
+    parser.add_argument("--units", nargs="+", metavar="UNIT", help="units to draw from with --since or --class")
+    parser.add_argument("--class", dest="only", choices=("control", "datapath"),
+                        help="draw --count rows of one class only from the units named")
     args = parser.parse_args()
     root = args.root
     table = args.table or os.path.join(root, TABLE)
@@ -420,18 +426,19 @@ def main():
     units = [u for u in UNITS if present(root, u)]
     weights = {u: len(candidates(root, u)) for u in units}
 
-    if args.since:
-        # rows for lines added after the first draw, all against the test given
+    if args.since or args.only:
+        # rows for added lines or for a missing class, all against the test given
         if not args.count or not args.units or not args.test:
-            sys.exit("draw: --since needs --count, --units and --test")
+            sys.exit("draw: --since and --class need --count, --units and --test")
         UNIT_TEST.update({u: args.test for u in args.units})
-        added = added_lines(root, args.since)
-        weights = {u: len(candidates(root, u, taken, added)) for u in args.units}
+        added = added_lines(root, args.since) if args.since else None
+        weights = {u: sum(args.only in (None, e[3]) for e in candidates(root, u, taken, added))
+                   for u in args.units}
         if not any(weights.values()):
-            sys.exit("draw: no candidate lines added since " + args.since)
+            sys.exit("draw: no candidate lines to draw from")
         shares = largest_remainder(args.count, weights)
         first = max((int(r["row"]) for r in existing), default=0) + 1
-        rows = draw(root, args.units, shares, first, taken, added)
+        rows = draw(root, args.units, shares, first, taken, added, args.only)
         write_table(table, existing + rows)
     elif args.add:
         drawn = {r["unit"] for r in existing}

@@ -251,6 +251,15 @@ def _integer_literal(line, i):
     following = line.tokens[i + 1].text if i + 1 < len(line.tokens) else ""
     if following in ("'", "{"):
         return None  # cast size or replication count
+    depth = 0
+    for j in range(i - 1, -1, -1):
+        text = line.tokens[j].text
+        depth += (text in CLOSE) - (text in OPEN)
+        if depth < 0:
+            close = match_close(line.tokens, j)
+            if close is not None and close + 1 < len(line.tokens) and line.tokens[close + 1].text in ("'", "{"):
+                return None  # inside a parenthesized cast size or replication count
+            depth = 0
     return literal_value(token.text)
 
 
