@@ -143,3 +143,10 @@ $(foreach t,$(FIT_TESTS),$(eval $(t)_DUT := jrb_top))
 $(foreach t,$(FIT_TESTS),$(eval $(t)_SEED := 1))
 $(foreach t,$(FIT_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t) \
   +RECORD_DUMP=$$(BUILD)/test/$(t).records +WATCHDOG=40000000))
+
+# FIT_SEED runs the fits on another seed of the plant, the jobs and the initial state (make
+# fit-seeds)
+ifdef FIT_SEED
+$(foreach t,top_rb1_decay $(FIT_TESTS),$(eval $(t)_SEED := $(FIT_SEED)))
+$(foreach t,top_rb1_decay $(FIT_TESTS),$(eval $(t)_ARGS += +SEED=$(FIT_SEED)))
+endif
