@@ -59,6 +59,36 @@ package jrb_tb_pkg;
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
 
+  // JOB MODES
+  localparam int MODE_RB1 = 0;
+  localparam int MODE_RB2 = 1;
+  localparam int MODE_ASSIGN1 = 2;
+  localparam int MODE_ASSIGN2 = 3;
+
+  // TESTBENCH COVER POINTS
+  localparam int CP_RB1_LEN_1 = 0;
+  localparam int CP_RB1_LEN_4096 = 1;
+  localparam int CP_RB2_LEN_1 = 2;
+  localparam int CP_RB2_LEN_4096 = 3;
+  localparam int CP_RB1_ILV_IDENTITY = 4;
+  localparam int CP_RB2_ILV_IDENTITY = 5;
+  localparam int CP_RESET_MID = 6;  // plus the mode
+  localparam int CP_B2B = 10;  // plus 4 x earlier mode + later mode
+  localparam int CP_REFUSE_DESC = 26;  // plus the ERR bit, DESC to ADDR
+  localparam int CP_REFUSE_OVERFLOW_DESC = 31;
+  localparam int CP_JOB_QUEUE_FULL = 32;
+  localparam int CP_REC_BLOCK = 33;
+  localparam int CP_REC_BLOCK_ABORTED = 34;
+  localparam int CP_REC_ASSIGN1 = 35;
+  localparam int CP_REC_ASSIGN2 = 36;
+  localparam int CP_REC_ASSIGN_ABORTED = 37;
+  localparam int CP_REC_JOBEND_DONE = 38;
+  localparam int CP_REC_JOBEND_ABORTED = 39;
+  localparam int CP_REC_JOBEND_DROPPED = 40;
+  localparam int CP_RESET_X180_FIRST = 41;
+  localparam int CP_RESET_X180_SECOND = 42;
+  localparam int POINTS = 43;
+
   // JOB DESCRIPTOR AS STAGED
   typedef struct {
     int unsigned mode;

@@ -194,6 +194,30 @@ module tb;
       .ro_last_cycle(ro_last_cycle)
   );
 
+  jrb_tb_cover u_cover (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .awg_tvalid  (m_axis_awg_tvalid),
+      .awg_tready  (m_axis_awg_tready),
+      .awg_tdata   (m_axis_awg_tdata),
+      .awg_tuser   (m_axis_awg_tuser),
+      .awg_tlast   (m_axis_awg_tlast),
+      .res_tvalid  (m_axis_res_tvalid),
+      .res_tready  (m_axis_res_tready),
+      .res_tdata   (m_axis_res_tdata),
+      .res_tlast   (m_axis_res_tlast),
+      .axil_bvalid (s_axil_bvalid),
+      .axil_bready (s_axil_bready),
+      .axil_bresp  (s_axil_bresp),
+      .axil_arvalid(s_axil_arvalid),
+      .axil_arready(s_axil_arready),
+      .axil_araddr (s_axil_araddr),
+      .axil_rvalid (s_axil_rvalid),
+      .axil_rready (s_axil_rready),
+      .axil_rdata  (s_axil_rdata),
+      .axil_rresp  (s_axil_rresp)
+  );
+
   // WATCHDOG
   always @(posedge clk) begin
     if (cycle >= watchdog_limit) begin
