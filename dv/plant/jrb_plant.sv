@@ -86,6 +86,8 @@ module jrb_plant
   int gap_window = -1;  // window number with one missing beat
   int gap_beat;
   int gap_percent;  // chance of one missing beat at a random place in a window
+  bit fixed_samples;  // every lane of every window beat at fixed_value
+  int fixed_value;
 
   // EXTRA ERROR ON THE INTERLEAVED GATE
   // The plant walks its own copy of the job and marks, per physical qubit, the op ordinals of
@@ -157,6 +159,8 @@ module jrb_plant
     last_end = -1000000;
     errors = 0;
     adc_stopped = 0;
+    fixed_samples = 0;
+    fixed_value = 0;
     random_gap_beat = -1;
     missing_beats = 0;
     invalid_readouts = 0;
@@ -543,6 +547,7 @@ module jrb_plant
         capture_window = window_count;
       end
       for (int k = 0; k < 6; k++) beat[12*k+:12] = 12'(jrb_plant_sample(int'(n), k));
+      if (fixed_samples) for (int k = 0; k < 6; k++) beat[12*k+:12] = 12'(fixed_value);
       adc_valid = !adc_stopped && !(gap_window == window_count && n == gap_beat) &&
           n != random_gap_beat;
       adc_data = beat;

@@ -17,6 +17,10 @@ module jrb_tb_awg_mon (
   bit              cz_armed;  // the beat presented next has not been held yet
   int              cz_inside;  // beats to a second hold while the CZ runs
   int              cz_holds;
+  int              aim_beats                                        [$];  // beats of a shot to hold
+  int              aim_hold;  // cycles each aimed beat is held
+  int              aim_left;
+  int              aim_holds;
   longint unsigned packet                                           [$];
   int              packets;
   int              shot_packets;
@@ -38,6 +42,9 @@ module jrb_tb_awg_mon (
     cz_armed = 1;
     cz_inside = 0;
     cz_holds = 0;
+    aim_hold = 1;
+    aim_left = 0;
+    aim_holds = 0;
   end
 
   function automatic bit starts_cz(input logic [63:0] data);
@@ -60,6 +67,18 @@ module jrb_tb_awg_mon (
     if (cz_hold_left > 0) begin
       tready = 0;
       cz_hold_left--;
+    end
+
+    // Beat t of a shot is presented while t beats of its packet have been taken.
+    while (aim_beats.size() > 0 && aim_beats[0] < packet.size()) void'(aim_beats.pop_front());
+    if (aim_left == 0 && tvalid && aim_beats.size() > 0 && aim_beats[0] == packet.size()) begin
+      void'(aim_beats.pop_front());
+      aim_left = aim_hold;
+      aim_holds++;
+    end
+    if (aim_left > 0) begin
+      tready = 0;
+      aim_left--;
     end
   end
 
