@@ -642,6 +642,13 @@ task automatic run_test(input string name);
     "top_refill_start": test_refill_start();
     "top_regs_readback": test_regs_readback();
     "top_axil_overlap": test_axil_overlap();
+    "top_plan_mode_pairs": test_plan_mode_pairs();
+    "top_plan_rb2_cz_stall": test_plan_rb2_cz_stall();
+    "top_plan_assign_third": test_plan_assign_third();
+    "top_plan_reset_modes": test_plan_reset_modes();
+    "top_plan_refusals": test_plan_refusals();
+    "top_plan_records": test_plan_records();
+    "top_plan_saturation": test_plan_saturation();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

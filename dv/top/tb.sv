@@ -669,6 +669,7 @@ module tb;
   `include "jrb_tb_tests_fit.svh"
   `include "jrb_tb_tests_banks.svh"
   `include "jrb_tb_tests_mixed.svh"
+  `include "jrb_tb_tests_plan.svh"
 
   // MAIN
   initial begin

@@ -45,6 +45,15 @@ $(foreach t,$(RB2_ABORT_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t:_rb2=) 
   +WATCHDOG=8000000))
 top_mixed_modes_ARGS = $(TOP_ARGS) +TEST=top_mixed_modes
 
+# points of the test plan that no other test aims at
+PLAN_TESTS := top_plan_mode_pairs top_plan_rb2_cz_stall top_plan_assign_third \
+  top_plan_reset_modes top_plan_refusals top_plan_records top_plan_saturation
+TESTS += $(PLAN_TESTS)
+$(foreach t,$(PLAN_TESTS),$(eval $(t)_TOP := tb))
+$(foreach t,$(PLAN_TESTS),$(eval $(t)_DUT := jrb_top))
+$(foreach t,$(PLAN_TESTS),$(eval $(t)_SEED := 1))
+$(foreach t,$(PLAN_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t) +WATCHDOG=2000000))
+
 # dumps read by the scripts in dv/analysis
 top_weights_window_ARGS += +DEMOD_DUMP=$(BUILD)/test/top_weights_window.demod
 top_rb1_decay_ARGS += +RECORD_DUMP=$(BUILD)/test/top_rb1_decay.records +WATCHDOG=2500000
