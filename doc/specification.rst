@@ -995,3 +995,205 @@ order alone, and asserts that it never exceeds two (``assign_banks``).
 
 Going from four banks to two took statistics from 47,818 to 33,385 cells
 (10,931 to 7,682 registers) in synthesis.
+
+Test plan
+---------
+
+Every top-level test runs the design against the reference model. The
+scoreboard builds each pushed job in the model, compares every AWG beat,
+reset beat and record beat with it, and checks the holdoff, while the plant
+folds the played beats of each group back to the identity. A test therefore
+passes only when the design matches the model on everything it plays. The
+cover points below say which cases the tests must reach, and each is a named
+``cover property`` whose label is the point name.
+
+- Points on internal signals sit in the bound checkers and are listed in
+  ``dv/coverage/points_chk.txt``. Points seen at the ports sit in the
+  testbench (``dv/top/jrb_tb_cover.sv``) and are listed in
+  ``dv/coverage/points_tb.txt``. ``make coverage`` fails when a listed point
+  is missing from the merged coverage data or has no hit.
+- A testbench point combines the ports with what the testbench itself
+  pushed (mode, lengths, map and push cycle of each job). It reads the
+  scoreboard at the falling edge, so that its flags hold for exactly the next
+  rising edge, and the same properties run in the simulator and in
+  Verilator.
+- A test written for a point also requires at its end that its testbench
+  points were hit, so a change that stops the stimulus from reaching them
+  fails the test. The tests of this plan are ``top_plan_*`` in
+  ``dv/top/jrb_tb_tests_plan.svh``. Each runs in well under a minute in the
+  simulator.
+- Checker points are confirmed only by ``make coverage``. The test named
+  for one is the test that aims at it.
+
+Two aimed tests need notes. ``top_plan_rb2_cz_stall`` interleaves the CZ
+after every random Clifford, takes the model's beats of each RB2 shot, marks
+for each CZ the beats in which one qubit is already free and its partner is
+still busy, and holds TREADY low on the middle beat of each such wait.
+``top_plan_assign_third`` follows the case of the Statistics section, with a
+second assignment job of one group, so that its last shot is issued while the
+first job's records are still queued, and a third job of eight groups, which
+must then wait at fetch.
+
+.. list-table:: Cover points in the checkers
+   :header-rows: 1
+
+   * - point
+     - meaning
+     - observed in
+     - test
+   * - ``cp_rand_draw_at_24``
+     - a raw single-qubit candidate of 24, the first rejected value
+     - randomizer checker
+     - ``top_rejection_boundary``
+   * - ``cp_rand_draw_at_23``
+     - a raw single-qubit candidate of 23, the last accepted value
+     - randomizer checker
+     - ``top_rejection_boundary``
+   * - ``cp_rand_draw_at_11520``
+     - a raw two-qubit candidate of 11,520, the first rejected value
+     - randomizer checker
+     - ``top_rb2_rejection_boundary``
+   * - ``cp_rand_draw_at_11519``
+     - a raw two-qubit candidate of 11,519, the last accepted value
+     - randomizer checker
+     - ``top_rb2_rejection_boundary``
+   * - ``cp_nco_wrap_in_beat``
+     - an NCO phase wrap between two lanes of one beat
+     - demodulator checker
+     - ``top_adc_gap_phase``, ``top_plan_saturation``
+   * - ``cp_adc_gap_in_window``
+     - ``adc_valid`` low in a cycle of an open window
+     - demodulator checker
+     - ``top_adc_gap_phase``, ``top_adc_stop``
+   * - ``cp_acc_sat_i``
+     - an I accumulator clamped at the 40-bit range
+     - demodulator checker
+     - ``top_plan_saturation``
+   * - ``cp_acc_sat_q``
+     - a Q accumulator clamped at the 40-bit range
+     - demodulator checker
+     - ``top_plan_saturation``
+   * - ``cp_window_straddles_job``
+     - a readout window open across the change to the next queued job
+     - bound checker
+     - ``top_straddle``, ``top_mixed_modes``
+   * - ``cp_result_fifo_full_shot_held``
+     - a full result FIFO while a shot waits for its reservation
+     - bound checker
+     - ``top_res_hold``, ``top_rb2_res_hold``, ``top_reserve_room``
+   * - ``cp_awg_stall_cz_wait``
+     - AWG TREADY low exactly while one qubit of a pair waits for its
+       partner's CZ
+     - gate emitter checker
+     - ``top_plan_rb2_cz_stall``
+   * - ``cp_assign_third_held``
+     - a third assignment job, with eight groups, held at fetch
+     - sequencer checker
+     - ``top_plan_assign_third``
+   * - ``cp_late_op``
+     - the late-op counter counts
+     - gate emitter checker
+     - none at the top level (see below)
+
+A late op needs an op queue that runs dry while its qubit is free. Under the
+Timeline rules this is not expected with op durations of 4 cycles or more,
+and the pair start rule reaches it only with a chance of about 1e-16 a fill,
+so no top-level test aims at it.
+
+.. list-table:: Cover points in the testbench
+   :header-rows: 1
+
+   * - point
+     - meaning
+     - observed at
+     - test
+   * - ``cp_rb1_len_1``, ``cp_rb1_len_4096``
+     - an RB1 shot of length 1 or 4,096 plays to its MEAS beat
+     - AWG port, job as pushed
+     - ``top_len_edges``
+   * - ``cp_rb2_len_1``, ``cp_rb2_len_4096``
+     - an RB2 shot of length 1 or 4,096 plays to its MEAS beat
+     - AWG port, job as pushed
+     - ``top_rb2_e2e``
+   * - ``cp_rb1_ilv_identity``, ``cp_rb2_ilv_identity``
+     - a shot with interleaved index 0 plays to its MEAS beat
+     - AWG port, job as pushed
+     - ``top_ilv_identity``, ``top_rb2_ilv_identity``
+   * - ``cp_reset_mid_rb1``, ``cp_reset_mid_rb2``, ``cp_reset_mid_assign1``,
+       ``cp_reset_mid_assign2``
+     - ``rst_n`` falls while a job of the mode has started shots and has
+       not ended
+     - ``rst_n``, scoreboard
+     - ``top_plan_reset_modes``
+   * - ``cp_b2b_M_N`` for M and N each of ``rb1``, ``rb2``, ``assign1``,
+       ``assign2`` (16 points)
+     - the first shot of a job of mode N follows the last shot of a job of
+       mode M, and the later job was pushed before that last shot started
+     - AWG port, push cycles
+     - ``top_plan_mode_pairs``
+   * - ``cp_refuse_addr``, ``cp_refuse_overflow``, ``cp_refuse_desc``,
+       ``cp_refuse_busy``, ``cp_refuse_range``
+     - an access answered SLVERR, then an ERR read that shows that reason
+       alone
+     - AXI4-Lite port
+     - ``top_slverr``, ``top_plan_refusals``
+   * - ``cp_refuse_overflow_desc``
+     - a bad PUSH with four jobs queued, and ERR shows OVERFLOW and DESC
+     - AXI4-Lite port
+     - ``top_plan_refusals``
+   * - ``cp_job_queue_full``
+     - a STATUS read shows four jobs in the queue
+     - AXI4-Lite port
+     - ``top_plan_refusals``
+   * - ``cp_rec_block``, ``cp_rec_block_aborted``
+     - the last beat of a block record, without or with the aborted flag
+     - result port
+     - ``top_plan_records``
+   * - ``cp_rec_assign1``, ``cp_rec_assign2``, ``cp_rec_assign_aborted``
+     - the last beat of an assignment record of 3 or 7 beats, and of one
+       with the aborted flag
+     - result port
+     - ``top_plan_records``
+   * - ``cp_rec_jobend_done``, ``cp_rec_jobend_aborted``,
+       ``cp_rec_jobend_dropped``
+     - a job-end record with status done, aborted with shots, or aborted
+       with zero shots
+     - result port
+     - ``top_plan_records``, ``top_plan_refusals``
+   * - ``cp_reset_x180_pair_first``, ``cp_reset_x180_pair_second``
+     - a reset beat of a pair job holds X180 on the first (second) qubit of
+       an enabled pair and not on the other
+     - AWG port, job's map
+     - ``top_plan_records``
+
+The tests of this plan and what each asserts beyond the scoreboard:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - asserts
+   * - ``top_plan_mode_pairs``
+     - 17 jobs in a chain that holds each ordered pair of modes once, with
+       every shot at its exact holdoff and all 16 pair points hit
+   * - ``top_plan_rb2_cz_stall``
+     - at least 40 stalls aimed inside CZ partner waits, no late op, no
+       error bit, and AWG_STALLS equal to the stall cycles the testbench
+       counted
+   * - ``top_plan_assign_third``
+     - the second job's shots end before the first job can retire, and the
+       third and fourth jobs start no earlier than the job two places ahead
+       retires, in two variants
+   * - ``top_plan_reset_modes``
+     - a reset with a job of each mode open, accesses in the first cycle out
+       of reset, then a job of that mode to the model
+   * - ``top_plan_refusals``
+     - each reason alone, BUSY ahead of RANGE and ADDR ahead of BUSY while
+       busy, RANGE on the merged word of a partial write, STATUS with four
+       jobs, and OVERFLOW with DESC from one PUSH
+   * - ``top_plan_records``
+     - every record type and both one-qubit reset points
+   * - ``top_plan_saturation``
+     - I of one tone and Q of another clamped at ``-2^39`` and ``2^39 - 1``
+       where the model passes the range, the other component within
+       ``2^-14 FS``, ERR.SATURATE alone, and no error at half scale
