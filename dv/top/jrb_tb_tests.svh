@@ -649,6 +649,7 @@ task automatic run_test(input string name);
     "top_plan_refusals": test_plan_refusals();
     "top_plan_records": test_plan_records();
     "top_plan_saturation": test_plan_saturation();
+    "top_plan_fifo_full": test_plan_fifo_full();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

@@ -544,3 +544,43 @@ task automatic test_plan_saturation();
   u_axil.read_ok(REG_ERR, register);
   check(register == 0, $sformatf("ERR 0x%0h after a window inside the range", register));
 endtask
+
+// FULL RESULT FIFO
+// With the result stream held, four single-shot jobs of 17, 17, 17 and 13 record beats fill
+// the 64-beat FIFO exactly and retire. The shot of a fifth job must then wait for room until
+// the stream moves.
+task automatic test_plan_fifo_full();
+  /*verilator no_inline_task*/
+  logic [31:0] status;
+  int shots_before;
+  longint released;
+  setup(default_cal());
+  clear_errors();
+  u_res.hold_low = 1;
+  push(rb_job(450, 8'hFF, 1, 1, 1));
+  push(rb_job(451, 8'hFF, 1, 1, 1));
+  push(rb_job(452, 8'hFF, 1, 1, 1));
+  push(rb_job(453, 8'h3F, 1, 1, 1));
+  `JRB_WAIT_FOR(u_sb.shots_seen == 4 && u_sb.state == 0, 100000)
+  do u_axil.read_ok(REG_STATUS, status); while (status[3:1] != 0 && cycle < watchdog_limit);
+  check(status == 0, $sformatf("STATUS 0x%0h with every job retired", status));
+  check(u_res.records == 0 && m_axis_res_tvalid, "the held stream took a record or shows none");
+
+  push(rb_job(454, 8'h01, 1, 1, 1));
+  shots_before = u_sb.shots_seen;
+  repeat (3000) @(posedge clk);
+  check(u_sb.shots_seen == shots_before, "a shot started with the result FIFO full");
+  u_axil.read_ok(REG_STATUS, status);
+  check(status[STATUS_BUSY] == 1 && status[3:1] == 1, $sformatf(
+        "STATUS 0x%0h with one job waiting for room", status));
+
+  released = cycle;
+  u_res.hold_low = 0;
+  wait_done(50000);
+  check(u_sb.shots_seen == shots_before + 1, $sformatf(
+        "%0d shots after the release, expected 1", u_sb.shots_seen - shots_before));
+  check(u_sb.shot_start_cycle > released, "the held shot started before the result stream moved");
+  check(u_res.records == 3 * 9 + 7 + 2, $sformatf("%0d records, expected %0d", u_res.records,
+                                                  3 * 9 + 7 + 2));
+  check_idle("full result FIFO");
+endtask

@@ -47,7 +47,7 @@ top_mixed_modes_ARGS = $(TOP_ARGS) +TEST=top_mixed_modes
 
 # points of the test plan that no other test aims at
 PLAN_TESTS := top_plan_mode_pairs top_plan_rb2_cz_stall top_plan_assign_third \
-  top_plan_reset_modes top_plan_refusals top_plan_records top_plan_saturation
+  top_plan_reset_modes top_plan_refusals top_plan_records top_plan_saturation top_plan_fifo_full
 TESTS += $(PLAN_TESTS)
 $(foreach t,$(PLAN_TESTS),$(eval $(t)_TOP := tb))
 $(foreach t,$(PLAN_TESTS),$(eval $(t)_DUT := jrb_top))
