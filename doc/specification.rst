@@ -1001,8 +1001,8 @@ Test plan
 
 Every top-level test runs the design against the reference model. The
 scoreboard builds each pushed job in the model, compares every AWG beat,
-reset beat and record beat with it, and checks the holdoff, while the plant
-folds the played beats of each group back to the identity. A test therefore
+reset beat and record beat with it, and checks the holdoff, and the played
+beats of each RB group must compose to the identity. A test therefore
 passes only when the design matches the model on everything it plays. The
 cover points below say which cases the tests must reach, and each is a named
 ``cover property`` whose label is the point name.
@@ -1016,12 +1016,13 @@ cover points below say which cases the tests must reach, and each is a named
   pushed (mode, lengths, map and push cycle of each job). It reads the
   scoreboard at the falling edge, so that its flags hold for exactly the next
   rising edge, and the same properties run in the simulator and in
-  Verilator.
+  Verilator. Every run ends with a log line (``testbench cover points``)
+  that names the testbench points it hit.
 - A test written for a point also requires at its end that its testbench
   points were hit, so a change that stops the stimulus from reaching them
   fails the test. The tests of this plan are ``top_plan_*`` in
-  ``dv/top/jrb_tb_tests_plan.svh``. Each runs in well under a minute in the
-  simulator.
+  ``dv/top/jrb_tb_tests_plan.svh``. Each takes 8 to 12 seconds in the
+  simulator (``make run-NAME``, compile included).
 - Checker points are confirmed only by ``make coverage``. The test named
   for one is the test that aims at it.
 
@@ -1060,7 +1061,7 @@ must then wait at fetch.
    * - ``cp_nco_wrap_in_beat``
      - an NCO phase wrap between two lanes of one beat
      - demodulator checker
-     - ``top_adc_gap_phase``, ``top_plan_saturation``
+     - ``top_adc_gap_phase``
    * - ``cp_adc_gap_in_window``
      - ``adc_valid`` low in a cycle of an open window
      - demodulator checker
@@ -1080,7 +1081,7 @@ must then wait at fetch.
    * - ``cp_result_fifo_full_shot_held``
      - a full result FIFO while a shot waits for its reservation
      - bound checker
-     - ``top_res_hold``, ``top_rb2_res_hold``, ``top_reserve_room``
+     - ``top_plan_fifo_full``, ``top_abort_full_fifo``
    * - ``cp_awg_stall_cz_wait``
      - AWG TREADY low exactly while one qubit of a pair waits for its
        partner's CZ
@@ -1197,3 +1198,7 @@ The tests of this plan and what each asserts beyond the scoreboard:
      - I of one tone and Q of another clamped at ``-2^39`` and ``2^39 - 1``
        where the model passes the range, the other component within
        ``2^-14 FS``, ERR.SATURATE alone, and no error at half scale
+   * - ``top_plan_fifo_full``
+     - four jobs of 17, 17, 17 and 13 record beats fill the held result
+       FIFO and retire, and the shot of a fifth job starts only after the
+       stream moves
