@@ -94,7 +94,7 @@ module jrb_tb_cover
     job_desc_t desc;
     chandle model;
     bit first;
-    desc = tb.u_sb.current.desc;
+    desc  = tb.u_sb.current.desc;
     model = tb.u_sb.current.model;
     first = jrb_job_shots_started(model) == 1;
     if (first && previous_valid && previous_last && tb.u_sb.current.push_cycle < previous_start)
@@ -190,7 +190,7 @@ module jrb_tb_cover
     seen = noted;
     for (int m = 0; m < 4; m++) seen[CP_RESET_MID+m] = !rst_n && job_open && open_mode == m;
     for (int b = 0; b < 5; b++)
-      seen[CP_REFUSE_DESC+b] = err_read && refused && axil_rdata[4:0] == 5'(1 << b);
+    seen[CP_REFUSE_DESC+b] = err_read && refused && axil_rdata[4:0] == 5'(1 << b);
     seen[CP_REFUSE_OVERFLOW_DESC] = err_read && refused && axil_rdata[4:0] == 5'b00011;
     seen[CP_JOB_QUEUE_FULL] = status_read && axil_rdata[3:1] == 3'd4;
     seen[CP_REC_BLOCK] = record_end && head[63:60] == 4'd1 && !head[48];
@@ -308,10 +308,14 @@ module jrb_tb_cover
   cover property (@(posedge clk) disable iff (!rst_n) seen[CP_RB2_ILV_IDENTITY]);
 
   // Reset in the first cycle it is low, with a job of the mode open
-  cp_reset_mid_rb1 : cover property (@(posedge clk) seen[CP_RESET_MID+MODE_RB1]);
-  cp_reset_mid_rb2 : cover property (@(posedge clk) seen[CP_RESET_MID+MODE_RB2]);
-  cp_reset_mid_assign1 : cover property (@(posedge clk) seen[CP_RESET_MID+MODE_ASSIGN1]);
-  cp_reset_mid_assign2 : cover property (@(posedge clk) seen[CP_RESET_MID+MODE_ASSIGN2]);
+  cp_reset_mid_rb1 :
+  cover property (@(posedge clk) seen[CP_RESET_MID+MODE_RB1]);
+  cp_reset_mid_rb2 :
+  cover property (@(posedge clk) seen[CP_RESET_MID+MODE_RB2]);
+  cp_reset_mid_assign1 :
+  cover property (@(posedge clk) seen[CP_RESET_MID+MODE_ASSIGN1]);
+  cp_reset_mid_assign2 :
+  cover property (@(posedge clk) seen[CP_RESET_MID+MODE_ASSIGN2]);
 
   // First shot of a job that was queued before the last shot of the job ahead started
   cp_b2b_rb1_rb1 :

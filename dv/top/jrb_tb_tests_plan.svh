@@ -95,19 +95,24 @@ function automatic void cz_waits(input chandle model, ref int beats[$]);
   beats.delete();
   for (int t = 0; t < jrb_shot_beats(model); t++) begin
     data = longint'(jrb_shot_beat(model, t));
-    for (int q = 0; q < 8; q++)
+
+    // a qubit free before the beat of its CZ waited for its partner
+    for (int q = 0; q < 8; q++) begin
       if (data[8*q+:3] == 3'd4 && free_at[q] < t) begin
         int wait_beat = free_at[q] + (t - 1 - free_at[q]) / 2;
         plan_wait_windows++;
         if (wait_beat >= 2) beats.push_back(wait_beat);
       end
-    for (int q = 0; q < 8; q++)
+    end
+
+    for (int q = 0; q < 8; q++) begin
       case (int'(data[8*q+:3]))
         1, 2: free_at[q] = t + int'(cal.dur_x90);
         3: free_at[q] = t + int'(cal.dur_x180);
         4: free_at[q] = t + int'(cal.dur_cz);
         default: ;
       endcase
+    end
   end
   beats.sort();
 endfunction
