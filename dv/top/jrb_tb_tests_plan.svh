@@ -379,10 +379,12 @@ task automatic test_plan_refusals();
   u_axil.read_ok(REG_STATUS, value);
   check(value[3:1] == 4, $sformatf("STATUS 0x%0h after the refused pushes", value));
 
+  // an abort that closes a window sets MISSED, which is no refusal
   abort();
   wait_done(100000);
   u_axil.read_expect(REG_DUR_X90, cal.dur_x90, RESP_OKAY);
-  u_axil.read_expect(REG_ERR, 0, RESP_OKAY);
+  u_axil.read_ok(REG_ERR, value);
+  check((value & ~(32'h1 << ERR_MISSED)) == 0, $sformatf("ERR 0x%0h after the abort", value));
   expect_point(CP_REFUSE_DESC + ERR_ADDR, "ADDR");
   expect_point(CP_REFUSE_DESC + ERR_BUSY, "BUSY");
   expect_point(CP_REFUSE_DESC + ERR_RANGE, "RANGE");
