@@ -1128,12 +1128,13 @@ must then wait at fetch.
    * - ``cp_late_op``
      - the late-op counter counts
      - gate emitter checker
-     - none at the top level (see below)
+     - ``emit_late_op`` (emitter testbench at reduced depths)
 
 A late op needs an op queue that runs dry while its qubit is free. Under the
 Timeline rules this is not expected with op durations of 4 cycles or more,
 and the pair start rule reaches it only with a chance of about 1e-16 a fill,
-so no top-level test aims at it.
+so no top-level test aims at it. The emitter testbench ``emit_late_op`` runs
+the emitter with smaller queue depths and reaches late ops in both modes.
 
 .. list-table:: Cover points in the testbench
    :header-rows: 1
