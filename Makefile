@@ -4,6 +4,7 @@ BUILD ?= build
 
 include tools/flow.mk
 include syn/synth.mk
+include tools/pnr.mk
 
 # shipped builds: each rtl/NAME.f has top module NAME
 BUILDS := $(basename $(notdir $(wildcard rtl/*.f)))
