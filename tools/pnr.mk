@@ -23,6 +23,7 @@ pnr-report:
 	@python3 syn/pnr/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
 
 $(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+	@rm -rf $(PNR_DIR)/$*/flow
 	@mkdir -p $(PNR_DIR)/$*/synth
 	@echo "synthesis jrb_$*_pnr"
 	@TMPDIR=/tmp gatesyn tools/synth_unit.tcl jrb_$*_pnr rtl/jrb_top.f syn/pnr/jrb_$*_pnr.sv \
