@@ -125,9 +125,11 @@ AXI4-Lite
     either order or together. B is presented 3 cycles after the later of the
     two handshakes, and the write takes effect in that cycle. RVALID comes 3
     cycles after the AR handshake with the register value of the cycle after
-    it. A weight read takes about 8 cycles and a weight write about 9. A new
-    AW and W are accepted from the cycle after the B handshake, and a new AR
-    from the cycle after the R handshake. Writes honor WSTRB byte lanes, and
+    it. A weight read presents RVALID 8 cycles after its AR handshake, and a
+    weight write presents B 9 cycles after the later of its two handshakes,
+    when neither waits for another weight access or a PUSH (see Meeting
+    requests). A new AW and W are accepted from the cycle after the B
+    handshake, and a new AR from the cycle after the R handshake. Writes honor WSTRB byte lanes, and
     a pulse bit acts when its byte lane is strobed.
 
 Status timing
@@ -541,6 +543,11 @@ Timeline.
    * - PUSH and a weight read executing in the same cycle
      - the PUSH goes first. If it is accepted, the read is refused with BUSY,
        and otherwise it is served.
+   * - weight read and weight write executing in the same cycle, or one of
+       them while the other is in flight
+     - They are served one after the other. The access already in flight
+       finishes first, and of two that execute in the same cycle the write
+       goes first. A read of the word just written returns the new value.
    * - staging write while a job runs
      - accepted. The queued and running jobs keep the values they were
        pushed with.

@@ -452,6 +452,44 @@ Reset
     reset accepts transfers normally, and the holdoff starts a full REP_DELAY
     then.
 
+    The READY and VALID outputs are gated by ``rst_n`` directly, so they are
+    low from the cycle ``rst_n`` falls. The other outputs are registers and
+    take their reset values at the first clock edge with ``rst_n`` low.
+
+    .. list-table:: Ports in reset and in the first cycle after it
+       :header-rows: 1
+
+       * - port
+         - while ``rst_n`` is low
+         - first cycle after reset
+       * - AWREADY, WREADY, ARREADY
+         - low
+         - high, and a handshake in this cycle is served with the reset values
+       * - BVALID, RVALID
+         - low
+         - low until an access accepted after reset completes
+       * - BRESP, RRESP, RDATA
+         - OKAY, OKAY and 0 after the first edge
+         - as in reset
+       * - ``m_axis_res_tvalid``
+         - low, and TREADY is ignored
+         - low, since the FIFO is empty
+       * - ``m_axis_res_tdata``, ``m_axis_res_tlast``, ``m_axis_awg_tdata``
+         - not meaningful while TVALID is low
+         - not meaningful while TVALID is low
+       * - ``m_axis_awg_tvalid``
+         - low, and TREADY is ignored
+         - low, since no job is queued and the holdoff runs
+       * - ``m_axis_awg_tuser``, ``m_axis_awg_tlast``
+         - 0 after the first edge
+         - 0
+       * - ``adc_valid``, ``adc_data``
+         - ignored
+         - ignored until the first window after reset opens
+       * - ``irq``
+         - low after the first edge
+         - low
+
 Implementation
 --------------
 
