@@ -663,7 +663,10 @@ beat is built.
 
 The depths of the Buffer depths table are parameters of jrb_emit and its
 submodules, with the table's values as defaults. The emitter's own testbench
-runs smaller ones, at which late ops occur in RB1 and RB2.
+runs smaller ones, at which late ops occur in RB1 and RB2. Both algebras
+still hold EMIT_IN_DEPTH credits per lane whatever the emitter's Clifford
+buffer depth, so ``jrb_top`` must keep that depth at its default, or a lane
+would accept more Cliffords than its buffer holds.
 
 Randomizer
 ~~~~~~~~~~
@@ -1147,12 +1150,14 @@ must then wait at fetch.
      - demodulator checker
      - ``top_plan_saturation``
    * - ``cp_window_straddles_job``
-     - a readout window open across the change to the next queued job
-     - bound checker
+     - the emitter takes a shot descriptor of another job between a MEAS
+       handshake and the end of its window
+     - gate emitter checker
      - ``top_straddle``, ``top_mixed_modes``
    * - ``cp_result_fifo_full_shot_held``
-     - a full result FIFO while a shot waits for its reservation
-     - bound checker
+     - a shot ready to start waits because the result FIFO has no room for
+       its reservation
+     - host checker
      - ``top_plan_fifo_full``, ``top_abort_full_fifo``
    * - ``cp_awg_stall_cz_wait``
      - AWG TREADY low exactly while one qubit of a pair waits for its
@@ -1160,7 +1165,8 @@ must then wait at fetch.
      - gate emitter checker
      - ``top_plan_rb2_cz_stall``
    * - ``cp_assign_third_held``
-     - a third assignment job, with eight groups, held at fetch
+     - an ASSIGN1 job on all eight groups held at fetch while two assignment
+       jobs are held
      - sequencer checker
      - ``top_plan_assign_third``
    * - ``cp_late_op``
