@@ -665,8 +665,8 @@ The depths of the Buffer depths table are parameters of jrb_emit and its
 submodules, with the table's values as defaults. The emitter's own testbench
 runs smaller ones, at which late ops occur in RB1 and RB2. Both algebras
 still hold EMIT_IN_DEPTH credits per lane whatever the emitter's Clifford
-buffer depth, so ``jrb_top`` must keep that depth at its default, or a lane
-would accept more Cliffords than its buffer holds.
+buffer depth, so ``jrb_top`` must keep that depth at its default. With a
+smaller depth a lane would be sent more Cliffords than its buffer holds.
 
 Randomizer
 ~~~~~~~~~~
