@@ -65,7 +65,12 @@ Findings on the architecture
      - medium
      - Corrected count, lane rotation option, layout unit by unit with a
        reduced tone count.
-     - ``make synth`` (cells per unit); place and route not run
+     - ``make synth`` (cells per unit). ``make pnr`` lays out every unit at
+       full size, the demodulator with all eight tones, so no reduced tone
+       count was needed: the demodulator routes at 204,166 cells and its 8
+       macros with +105 ps of setup slack at the slow corner and +11 ps of
+       hold slack at the fast one, with every net routed and no DRC
+       violation (Layout, Results)
    * - 7
      - A 1,024 x 32 one-port memory is not among the ASAP7 macros.
      - medium
@@ -93,7 +98,10 @@ Findings on the architecture
      - medium
      - One holdoff timer: every shot waits the repetition or settle delay from
        the previous shot end, and a full repetition delay after reset.
-     - ``top_holdoff_after_reset``, ``top_reset``
+     - ``top_holdoff_after_reset`` (a PUSH in the first cycle after reset is
+       refused with DESC because the staging registers hold their reset
+       values, and the first shot of a job pushed 2,000 cycles later starts
+       no earlier than REP_DELAY after the release), ``top_reset``
    * - 11
      - Reset after the first beat of a two-beat record leaves the consumer
        with a record without TLAST.
@@ -190,8 +198,9 @@ stalled result stream through it.
        credits than buffer entries.
      - medium
      - Credits return only for entries dropped from the Clifford buffer. The
-       design already did this, and the emitter's checker bounds the credits
-       by EMIT_IN_DEPTH.
+       design already did this, and the emitter's checker bounds the
+       buffered and owed Cliffords by the buffer depth (EMIT_IN_DEPTH at the
+       top).
      - ``top_rb2_abort``, ``top_abort_sweep_rb2``, emitter checker
    * - 19
      - With a one-sided interleaved gate, one qubit's queue and item FIFO
@@ -201,9 +210,11 @@ stalled result stream through it.
      - low
      - A pair qubit also counts as ready while the pair waits for item room
        on the other qubit (specification, Shot start and Gate emitter).
-     - ``top_rb2_ilv_one_sided``. The case is reached only on a copy with
-       2-item FIFOs, where the test hangs without the rule and passes with it
-       (run once by hand)
+     - ``emit_late_op``, where the emitter runs with 2-item FIFOs and a
+       one-sided gate, shots start on the rule (the test fails without such a
+       start), and every beat and the late-op count are checked against the
+       Late ops rule. At full size ``top_rb2_ilv_one_sided`` plays the
+       one-sided gate but does not reach the rule.
    * - 20
      - The op expansion rule, read literally, puts the pending virtual Z on a
        CZ slot, where the emission rule and the design put it on the next
@@ -220,4 +231,7 @@ stalled result stream through it.
      - high
      - The sequencer fetches an assignment job to run only while fewer than
        two are held (specification, Statistics).
-     - ``top_assign_banks``, the sequencer's and the statistics' checkers
+     - ``top_assign_banks`` (the variants with one group behind the first
+       job reach the case), ``top_plan_assign_third`` (a third job with
+       eight groups held at fetch), the sequencer's and the statistics'
+       checkers
