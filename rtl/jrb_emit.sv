@@ -30,6 +30,14 @@ module jrb_emit
 
   localparam int unsigned NDESC = 2;
 
+  // PARAMETER CHECKS
+  // The buffer pointers wrap at their depth, so a depth that is not a power of
+  // two would corrupt the queues.
+  if ((IN_DEPTH & (IN_DEPTH - 1)) != 0 || (OPQ_SIZE & (OPQ_SIZE - 1)) != 0 ||
+      (ITEM_DEPTH & (ITEM_DEPTH - 1)) != 0) begin : gen_depth_check
+    $error("jrb_emit: IN_DEPTH, OPQ_SIZE and ITEM_DEPTH must be powers of two");
+  end
+
   typedef struct packed {
     tag_t                  tag;
     logic                  reset_en;
