@@ -1,7 +1,13 @@
 // Survival counters, assignment matrices and result records.
 module jrb_stats
   import jrb_pkg::*;
-(
+#(
+    // Every queued record spends reserved beats except the job-end records of
+    // dropped jobs, of which at most JOBQ_DEPTH wait. With 64 reserved beats
+    // that is at most 32 block records plus four job-end entries. A multiple
+    // of NQ.
+    parameter int unsigned RECQ_DEPTH = 40
+) (
     input logic               clk,
     input logic               rst_n,
           jrb_state_if.dst    state,
@@ -11,10 +17,6 @@ module jrb_stats
           jrb_status_if.stats status
 );
 
-  // Every queued record spends reserved beats except the job-end records of
-  // dropped jobs, of which at most JOBQ_DEPTH wait. With 64 reserved beats that
-  // is at most 32 block records plus four job-end entries.
-  localparam int unsigned RECQ_DEPTH = 40;
   localparam int unsigned RECQ_PTR_W = $clog2(RECQ_DEPTH);
   localparam int unsigned LANE_W = $clog2(NQ);
   localparam int unsigned TOKQ_DEPTH = JOBQ_DEPTH;
