@@ -152,6 +152,12 @@ module jrb_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     shot_started |-> shot_started_id == expect_start);
 
+  // The progress proof assumes this of the emitter: an RB shot has its
+  // Cliffords only once the randomizer took its command.
+  start_after_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    shot_started |-> !(rcmd_valid && rcmd_cmd.shot_id == shot_started_id));
+
   start_has_job :
   assert property (@(posedge clk) disable iff (!rst_n) shot_started && !job_aborting |-> ring_open);
 

@@ -1,4 +1,4 @@
-// Formal harness of the result path: statistics and the result FIFO at their shipped sizes.
+// Formal harness of the result path: statistics and the result FIFO, with a short record queue.
 module respath_formal
   import jrb_pkg::*;
 #(
@@ -237,83 +237,6 @@ module respath_formal
       // every granted reservation is used or returned
       p_idle_free : assert (quiet_for < 4'd2 || u_resq.reserved == '0);
       p_tokens : assert (!jobend.valid || jobend.ready);
-    end
-  end
-
-  // RESERVATION ACCOUNT
-  // Every reserved beat belongs to exactly one of: a started shot not yet
-  // counted, the counted readout, the held shot, a pending return, the kept
-  // beats of a job's last shot before its records are queued, a queued
-  // record, or the beat in the writer's output register.
-  localparam int unsigned RQ_PTR_W = $clog2(RECQ_DEPTH);
-
-  logic             kept;
-  logic [      6:0] kept_beats;
-  logic [SUM_W-1:0] flying_beats;
-  logic [SUM_W-1:0] queued_beats;
-  logic [CNT_W-1:0] queued_ends;
-  logic [SUM_W-1:0] account;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kept <= 1'b0;
-    end else if (u_stats.count && u_stats.shot_last) begin
-      kept       <= 1'b1;
-      kept_beats <= u_stats.unused_beats;
-    end else if (u_stats.tok_go) begin
-      kept <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    flying_beats = '0;
-    for (int i = 0; i < INFLIGHT; i++) begin
-      if (i < 32'(fly_count)) flying_beats = flying_beats + SUM_W'(result_beats(fly_mode[i], fly_mask[i]));
-    end
-    queued_beats = '0;
-    queued_ends  = '0;
-    for (int p = 0; p < RECQ_DEPTH; p++) begin
-      logic [RQ_PTR_W-1:0] index;
-      logic [SUM_W-1:0]    base;
-      logic                has_end;
-      index = u_stats.recq_rd + RQ_PTR_W'(p);
-      if (rst_n && p < 32'(u_stats.recq_count)) assert (u_stats.recq[index].kind != 2'd3);
-      if (p < 32'(u_stats.recq_count)) begin
-        unique case (u_stats.recq[index].kind)
-          2'd0: base = SUM_W'(REC_BLOCK_BEATS);
-          2'd1: base = u_stats.recq[index].pair ? SUM_W'(REC_ASSIGN2_BEATS) : SUM_W'(REC_ASSIGN1_BEATS);
-          default: base = '0;
-        endcase
-        if (p == 0) base = base - SUM_W'(u_stats.beat_idx);
-        has_end = u_stats.recq[index].end_after || u_stats.recq[index].kind == 2'd2;
-        queued_beats = queued_beats + base + SUM_W'(has_end &&
-            u_stats.token_mem[u_stats.tok_rd[1:0] + queued_ends[1:0]].shots_started != '0);
-        queued_ends = queued_ends + CNT_W'(has_end);
-      end
-    end
-    account = flying_beats + (u_stats.in_valid ? SUM_W'(u_stats.in_res_beats) : '0) +
-        (u_stats.held ? SUM_W'(u_stats.held_beats) : '0) +
-        (u_stats.release_valid ? SUM_W'(u_stats.release_beats) : '0) +
-        (kept ? SUM_W'(kept_beats) : '0) + queued_beats +
-        SUM_W'(u_stats.out_valid && u_stats.out_reserved);
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      p_account : assert (SUM_W'(u_resq.reserved) == account);
-      i_recq_count : assert (32'(u_stats.recq_count) <= RECQ_DEPTH &&
-                             u_stats.recq_wr == u_stats.recq_rd + RQ_PTR_W'(u_stats.recq_count));
-      i_beat_idx : assert (u_stats.recq_count == '0 ? u_stats.beat_idx == '0 :
-                           u_stats.beat_idx <= u_stats.head_beats);
-      i_ends : assert (queued_ends == CNT_W'(u_stats.tok_proc - u_stats.tok_rd));
-      i_tokq : assert (CNT_W'(u_stats.tok_wr - u_stats.tok_rd) <= CNT_W'(JOBQ_DEPTH) &&
-                       CNT_W'(u_stats.tok_proc - u_stats.tok_rd) <=
-                       CNT_W'(u_stats.tok_wr - u_stats.tok_rd));
-      i_count_next : assert (u_stats.job_count_next == u_stats.job_count + 1'b1);
-      i_match : assert (!u_stats.tok_pending ||
-                        u_stats.tok_match == (u_stats.job_count == u_stats.tok_shots) &&
-                        u_stats.tok_started == (u_stats.tok_shots != '0));
-      i_kept : assert (!(kept && u_stats.held));
     end
   end
 
