@@ -128,6 +128,11 @@ module jrb_stats_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       count && tok_pending |-> job_count < tok_shots);
 
+  // The result path proof relies on this spacing, which the shortest shot
+  // (five cycles from readout to readout) keeps.
+  a_readout_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) count |=> !count ##1 !count);
+
   a_token_count :
   assert property (@(posedge clk) disable iff (!rst_n) tok_pending |-> job_count <= tok_shots);
 
