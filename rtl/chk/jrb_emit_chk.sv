@@ -355,6 +355,8 @@ module jrb_emit_chk
     end
   end
 
+  a_win_end_window :
+  assert property (win_end |-> window_phase);
   a_drain_open :
   assert property (aborted && open_phase |-> drain == '0);
   a_drain_feedback :
