@@ -97,10 +97,13 @@ module jrb_host_resq
 
   // OUTPUT REGISTER
   always_ff @(posedge clk) begin
-    if (load) begin
-      m_axis_res_tdata <= store_data[rd_ptr];
-      m_axis_res_tlast <= store_last[rd_ptr];
-    end
+    if (load) m_axis_res_tdata <= store_data[rd_ptr];
+  end
+
+  // TLAST is reset so that it is known before the first beat, as the other controls are.
+  always_ff @(posedge clk) begin
+    if (!rst_n) m_axis_res_tlast <= 1'b0;
+    else if (load) m_axis_res_tlast <= store_last[rd_ptr];
   end
 
   assign m_axis_res_tvalid = rst_n && out_valid;
