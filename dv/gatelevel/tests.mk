@@ -1,0 +1,88 @@
+# GATE-LEVEL SIMULATION
+# Outside make test. The synthesized netlist of make synth runs in the simulator from
+# unknown state, with the platform's cell models and our model of the RAM macro. The bound
+# checkers name RTL internals and are left out, and the testbench's port-side checks stay.
+GL_DIR := $(BUILD)/gl
+GL_NETLIST ?= $(BUILD)/synth/jrb_top.v
+GL_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_CELLS := $(sort $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GL_CELL_DIR)/empty.v
+GL_TESTS := top_rb1_e2e top_rb2_e2e
+GL_RESET_CYCLES := 8 1
+
+.PHONY: gl-test gl-reset gl-netlist
+
+gl-netlist:
+	@[ -s $(GL_NETLIST) ] || { echo "FAIL: netlist $(GL_NETLIST) missing (make synth)"; exit 1; }
+	@[ -n "$(filter-out $(GL_CELL_DIR)/empty.v,$(GL_CELLS))" ] \
+	  || { echo "FAIL: no cell models in $(GL_CELL_DIR)"; exit 1; }
+
+# one top-level test on the netlist: make gl-run-NAME
+gl-run-%: gl-netlist
+	@rm -f $(GL_DIR)/$*.result
+	@start=$$(date +%s); \
+	$(GL_SIM) $(GL_DIR)/$*.log tb $(or $($*_SEED),1) $(call GL_LIBRARY,$(GL_CELLS)) \
+	  -f dv/gatelevel/tb.f $(GL_NETLIST) $(filter +%,$($*_ARGS)) \
+	  && { echo pass > $(GL_DIR)/$*.result; echo "pass $* on the netlist ($$(($$(date +%s) - start)) s)"; } \
+	  || { echo fail > $(GL_DIR)/$*.result; echo "FAIL $* on the netlist (see $(GL_DIR)/$*.log)"; exit 1; }
+
+gl-test:
+	@mkdir -p $(GL_DIR)
+	@$(MAKE) -s -k --no-print-directory -j2 $(addprefix gl-run-,$(GL_TESTS)) || true
+	@fail=0; for t in $(GL_TESTS); do \
+	  [ "$$(cat $(GL_DIR)/$$t.result 2>/dev/null)" = pass ] || { fail=$$((fail+1)); echo "failed: $$t"; }; \
+	done; \
+	echo "gate level: $$(( $(words $(GL_TESTS)) - fail )) passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# the netlist from unknown state through a reset of N cycles: make gl-reset-N
+gl-reset-%: gl-netlist
+	@rm -f $(GL_DIR)/reset_$*.result
+	@$(GL_SIM) $(GL_DIR)/reset_$*.log tb_reset 1 $(call GL_LIBRARY,$(GL_CELLS)) \
+	  dv/gatelevel/tb_reset.sv dv/gatelevel/fakeram_256x128.v $(GL_NETLIST) +RESET_CYCLES=$* \
+	  && { echo pass > $(GL_DIR)/reset_$*.result; echo "pass reset of $* cycles from X"; \
+	    grep -h 'unknown before\|output checks' $(GL_DIR)/reset_$*.log; } \
+	  || { echo fail > $(GL_DIR)/reset_$*.result; echo "FAIL reset of $* cycles from X (see $(GL_DIR)/reset_$*.log)"; \
+	    grep -h '^ERROR' $(GL_DIR)/reset_$*.log | sed 's/cycle [0-9]*, //' | sort | uniq -c | head; exit 1; }
+
+gl-reset:
+	@mkdir -p $(GL_DIR)
+	@fail=0; for n in $(GL_RESET_CYCLES); do \
+	  $(MAKE) -s --no-print-directory gl-reset-$$n || fail=$$((fail+1)); \
+	done; [ $$fail -eq 0 ]
+
+# EQUIVALENCE CHECK
+# Outside make test. Each routed netlist of make pnr is proved equal to the RTL of its unit
+# wrapper, with the stages of its own synthesis as hints. make eqcheck-UNIT checks one unit,
+# and make eqcheck-trial runs the same check on a small unit that it synthesizes itself, then
+# on a copy of that netlist with one gate changed, which must fail.
+EQ_DIR := $(BUILD)/eqcheck
+EQ_PNR_DIR ?= $(BUILD)/pnr
+EQ_UNITS ?= host ctrl rand cliff1 cliff2 emit demod disc stats
+EQ_ROUTED = $(EQ_PNR_DIR)/$(1)/flow/results/asap7/jrb_$(1)_pnr/base/6_final.v
+EQ_TRIAL_TOP := jrb_host_axil
+EQ_TRIAL_DIR := $(EQ_DIR)/trial
+
+.PHONY: eqcheck eqcheck-trial
+
+eqcheck:
+	@mkdir -p $(EQ_DIR)
+	@failed=""; for unit in $(EQ_UNITS); do \
+	  $(MAKE) -s --no-print-directory eqcheck-$$unit || failed="$$failed $$unit"; \
+	done; \
+	[ -z "$$failed" ] || { echo "equivalence check failed:$$failed"; exit 1; }
+
+eqcheck-trial:
+	@rm -rf $(EQ_TRIAL_DIR)/synth
+	@mkdir -p $(EQ_TRIAL_DIR)/synth
+	@$(call EQ_TRIAL_SYNTH,$(EQ_TRIAL_TOP),$(EQ_TRIAL_DIR)/synth/$(EQ_TRIAL_TOP).v,$(EQ_TRIAL_DIR)/synth/stages,syn/jrb_top.sdc,rtl/jrb_pkg.sv rtl/$(EQ_TRIAL_TOP).sv) \
+	  > $(EQ_TRIAL_DIR)/synth/synth.log 2>&1 \
+	  || { tail -5 $(EQ_TRIAL_DIR)/synth/synth.log; echo "FAIL: synthesis of $(EQ_TRIAL_TOP)"; exit 1; }
+	@$(call EQCHECK,$(EQ_TRIAL_DIR)/netlist,$(EQ_TRIAL_TOP),$(EQ_TRIAL_DIR)/synth/$(EQ_TRIAL_TOP).v,$(EQ_TRIAL_DIR)/synth/stages,none,rtl/jrb_pkg.sv rtl/$(EQ_TRIAL_TOP).sv)
+	@python3 dv/gatelevel/plant_gate.py $(EQ_TRIAL_DIR)/synth/$(EQ_TRIAL_TOP).v $(EQ_TRIAL_DIR)/synth/planted.v
+	@$(call EQCHECK,$(EQ_TRIAL_DIR)/planted,$(EQ_TRIAL_TOP),$(EQ_TRIAL_DIR)/synth/planted.v,$(EQ_TRIAL_DIR)/synth/stages,none,rtl/jrb_pkg.sv rtl/$(EQ_TRIAL_TOP).sv) || true
+	@grep -q 'not equivalent' $(EQ_TRIAL_DIR)/planted/verdict \
+	  && echo "pass: the netlist with a changed gate was found not equivalent" \
+	  || { echo "FAIL: the netlist with a changed gate was not found different"; exit 1; }
+
+eqcheck-%:
+	@mkdir -p $(EQ_DIR)
+	@$(call EQCHECK,$(EQ_DIR)/$*,jrb_$*_pnr,$(call EQ_ROUTED,$*),$(EQ_PNR_DIR)/$*/synth/stages,rtl/jrb_top.f,syn/pnr/jrb_$*_pnr.sv)
