@@ -66,8 +66,10 @@ EQ_TRIAL_DIR := $(EQ_DIR)/trial
 eqcheck:
 	@mkdir -p $(EQ_DIR)
 	@failed=""; for unit in $(EQ_UNITS); do \
-	  $(MAKE) -s --no-print-directory eqcheck-$$unit || failed="$$failed $$unit"; \
+	  $(MAKE) -s --no-print-directory eqcheck-$$unit > /dev/null || failed="$$failed $$unit"; \
 	done; \
+	echo "equivalence of the routed netlists:"; \
+	for unit in $(EQ_UNITS); do echo "  $$unit: $$(cat $(EQ_DIR)/$$unit/verdict 2>/dev/null || echo 'fail: no verdict')"; done; \
 	[ -z "$$failed" ] || { echo "equivalence check failed:$$failed"; exit 1; }
 
 eqcheck-trial:
