@@ -170,6 +170,10 @@ module tb_reset;
     end
     rst_n = 1;
 
+    // the first cycle out of reset, before its edge
+    #0.1;
+    check_known("first cycle out of reset", 0);
+
     // out of reset, with idle inputs and every consumer ready
     repeat (idle_cycles) begin
       @(negedge clk);
