@@ -501,7 +501,10 @@ running shot, at most two shots are issued and not yet started. The next job
 is fetched in the cycle its predecessor's last shot enters the issue
 register, so shots run on across a job boundary without a gap. The one
 exception is an assignment job, which waits to be fetched while two other
-assignment jobs are held (see Statistics). Shot ids
+assignment jobs are held (see Statistics). The first shot of a fetched job
+is presented to the emitter within three cycles of the fetch, not counting
+cycles in which a shot or command already presented waits for its ready
+(``make formal-ctrl``). Shot ids
 count issued shots, assignment shots included, and the ids of flushed shots
 are not reused.
 
