@@ -645,6 +645,7 @@ module tb;
   `include "jrb_tb_tests_fit.svh"
   `include "jrb_tb_tests_banks.svh"
   `include "jrb_tb_tests_mixed.svh"
+  `include "jrb_tb_tests_cov.svh"
 
   // MAIN
   initial begin
@@ -663,7 +664,8 @@ module tb;
     u_sb.cal = cal;
     apply_reset(8);
     u_sb.verbose = $test$plusargs("VERBOSE");
-    run_test(test_name);
+    if (test_name.substr(0, 7) == "top_cov_") run_cov_test(test_name);
+    else run_test(test_name);
     u_sb.final_check();
     report();
     $finish;

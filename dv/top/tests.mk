@@ -143,3 +143,11 @@ $(foreach t,$(FIT_TESTS),$(eval $(t)_DUT := jrb_top))
 $(foreach t,$(FIT_TESTS),$(eval $(t)_SEED := 1))
 $(foreach t,$(FIT_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t) \
   +RECORD_DUMP=$$(BUILD)/test/$(t).records +WATCHDOG=40000000))
+
+# COVERAGE CLOSURE
+COV_TOP_TESTS := top_cov_strobes top_cov_weight_overlap
+TESTS += $(COV_TOP_TESTS)
+$(foreach t,$(COV_TOP_TESTS),$(eval $(t)_TOP := tb))
+$(foreach t,$(COV_TOP_TESTS),$(eval $(t)_DUT := jrb_top))
+$(foreach t,$(COV_TOP_TESTS),$(eval $(t)_SEED := 1))
+$(foreach t,$(COV_TOP_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t)))
