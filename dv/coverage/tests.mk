@@ -5,7 +5,8 @@
 # simulator's results in $(BUILD)/test are never read or written here.
 COV_DIR := $(BUILD)/coverage
 COV_JOBS ?= $(JOBS)
-COV_TIMEOUT ?= 1800
+# The longest runs take about eleven minutes alone and half an hour on a loaded machine.
+COV_TIMEOUT ?= 3600
 COV_VL_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
   --coverage-line --coverage-user -Wno-fatal
 COV_VLT := rtl/lint.vlt rtl/lint_unit.vlt rtl/chk/lint_chk.vlt dv/top/tb.vlt
