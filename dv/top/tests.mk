@@ -159,3 +159,11 @@ ifdef FIT_SEED
 $(foreach t,top_rb1_decay $(FIT_TESTS),$(eval $(t)_SEED := $(FIT_SEED)))
 $(foreach t,top_rb1_decay $(FIT_TESTS),$(eval $(t)_ARGS += +SEED=$(FIT_SEED)))
 endif
+
+# COVERAGE CLOSURE
+COV_TOP_TESTS := top_cov_strobes top_cov_weight_overlap
+TESTS += $(COV_TOP_TESTS)
+$(foreach t,$(COV_TOP_TESTS),$(eval $(t)_TOP := tb))
+$(foreach t,$(COV_TOP_TESTS),$(eval $(t)_DUT := jrb_top))
+$(foreach t,$(COV_TOP_TESTS),$(eval $(t)_SEED := 1))
+$(foreach t,$(COV_TOP_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t)))
