@@ -26,6 +26,7 @@ module jrb_tb_axil (
   longint b_cycle;  // cycle the last B response was first presented
   longint r_cycle;  // cycle the last R response was first presented
   longint aw_cycle;
+  longint w_cycle;
   longint ar_cycle;
   int     immediate;  // requests that skip the wait for the falling edge
   int     timeout_cycles = 2000;
@@ -273,6 +274,81 @@ module jrb_tb_axil (
       fail($sformatf("read 0x%0h answered %0d, expected %0d", addr, resp, expected_resp));
     else if (expected_resp == 2'd0 && data !== expected)
       fail($sformatf("read 0x%0h = 0x%08h, expected 0x%08h", addr, data, expected));
+  endtask
+
+  // TIMED ACCESSES
+  // Issued at the falling edge the caller waits at, with BREADY or RREADY high from the start,
+  // so that the handshake cycles and the cycle the response is first presented can be aimed
+  // at each other. A write from here and a read from here may run at the same time.
+  task automatic write_timed(input logic [15:0] addr, input logic [31:0] data, input int aw_lag,
+                             input int w_lag, output logic [1:0] resp);
+    /*verilator no_inline_task*/
+    int waited;
+    bready = 1;
+    fork
+      begin
+        repeat (aw_lag) @(negedge clk);
+        awvalid = 1;
+        awaddr  = addr;
+        awprot  = 3'($urandom);
+        do @(posedge clk); while (!(awready && rst_n));
+        aw_cycle = cycle;
+        @(negedge clk);
+        awvalid = 0;
+      end
+      begin
+        repeat (w_lag) @(negedge clk);
+        wvalid = 1;
+        wdata  = data;
+        wstrb  = 4'hF;
+        do @(posedge clk); while (!(wready && rst_n));
+        w_cycle = cycle;
+        @(negedge clk);
+        wvalid = 0;
+      end
+    join_none
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!bvalid && waited < timeout_cycles);
+    if (waited >= timeout_cycles) fail($sformatf("BVALID timeout at 0x%0h", addr));
+    b_cycle = cycle;
+    resp = bresp;
+    @(negedge clk);
+    bready = 0;
+  endtask
+
+  task automatic read_timed(input logic [15:0] addr, output logic [31:0] data,
+                            output logic [1:0] resp);
+    /*verilator no_inline_task*/
+    int waited;
+    arvalid = 1;
+    araddr  = addr;
+    arprot  = 3'($urandom);
+    rready  = 1;
+    waited  = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(arready && rst_n) && waited < timeout_cycles);
+    if (waited >= timeout_cycles) fail($sformatf("ARREADY timeout at 0x%0h", addr));
+    ar_cycle = cycle;
+    r_cycle  = -1;
+    if (rvalid) fail($sformatf("RVALID in the cycle of the AR handshake at 0x%0h", addr));
+    @(negedge clk);
+    arvalid = 0;
+    waited  = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!rvalid && waited < timeout_cycles);
+    if (waited >= timeout_cycles) fail($sformatf("RVALID timeout at 0x%0h", addr));
+    r_cycle = cycle;
+    data = rdata;
+    resp = rresp;
+    @(negedge clk);
+    rready = 0;
   endtask
 
   // Drops every request at once, for a reset in mid-access.

@@ -650,6 +650,13 @@ task automatic run_test(input string name);
     "top_plan_records": test_plan_records();
     "top_plan_saturation": test_plan_saturation();
     "top_plan_fifo_full": test_plan_fifo_full();
+    "top_meet_latency": test_meet_latency();
+    "top_meet_weights": test_meet_weights();
+    "top_meet_push_read": test_meet_push_read();
+    "top_meet_window": test_meet_window();
+    "top_meet_reset_weights": test_meet_reset_weights();
+    "top_meet_regs": test_meet_regs();
+    "top_meet_idle_edge": test_meet_idle_edge();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

@@ -670,6 +670,7 @@ module tb;
   `include "jrb_tb_tests_banks.svh"
   `include "jrb_tb_tests_mixed.svh"
   `include "jrb_tb_tests_plan.svh"
+  `include "jrb_tb_tests_meet.svh"
 
   // MAIN
   initial begin

@@ -54,6 +54,15 @@ $(foreach t,$(PLAN_TESTS),$(eval $(t)_DUT := jrb_top))
 $(foreach t,$(PLAN_TESTS),$(eval $(t)_SEED := 1))
 $(foreach t,$(PLAN_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t) +WATCHDOG=2000000))
 
+# requests aimed at each other on one address or resource, and the exact access latencies
+MEET_TESTS := top_meet_latency top_meet_weights top_meet_push_read top_meet_window \
+  top_meet_reset_weights top_meet_regs top_meet_idle_edge
+TESTS += $(MEET_TESTS)
+$(foreach t,$(MEET_TESTS),$(eval $(t)_TOP := tb))
+$(foreach t,$(MEET_TESTS),$(eval $(t)_DUT := jrb_top))
+$(foreach t,$(MEET_TESTS),$(eval $(t)_SEED := 1))
+$(foreach t,$(MEET_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t)))
+
 # dumps read by the scripts in dv/analysis
 top_weights_window_ARGS += +DEMOD_DUMP=$(BUILD)/test/top_weights_window.demod
 top_rb1_decay_ARGS += +RECORD_DUMP=$(BUILD)/test/top_rb1_decay.records +WATCHDOG=2500000
