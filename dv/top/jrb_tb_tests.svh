@@ -657,6 +657,8 @@ task automatic run_test(input string name);
     "top_meet_reset_weights": test_meet_reset_weights();
     "top_meet_regs": test_meet_regs();
     "top_meet_idle_edge": test_meet_idle_edge();
+    "top_meet_status": test_meet_status();
+    "top_meet_busy_lag": test_meet_busy_lag();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

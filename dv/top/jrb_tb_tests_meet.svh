@@ -661,3 +661,152 @@ task automatic test_meet_idle_edge();
   wait_done(50000);
   check_window_iq(8'hFF, "after the calibration writes");
 endtask
+
+// STATUS TIMING
+// A read samples the cycle after its AR, and a write takes effect in the cycle of its B, so a
+// read 2 cycles after the write's handshake meets the write and may see either value, earlier
+// reads see the old value and later ones the new. irq follows IRQ_STATUS and IRQ_MASK one
+// cycle later, so it changes 1 or 2 cycles after B, and STATUS.BUSY, one cycle behind the
+// engine, rises 1 or 2 cycles after the B of a PUSH.
+task automatic irq_after_write(input logic [15:0] address, input logic [31:0] data,
+                               input logic [31:0] old_value, input logic [31:0] new_value,
+                               input bit rises, input string label);
+  /*verilator no_inline_task*/
+  logic [31:0] read_data[7];
+  longint change[7];
+  for (int k = 0; k < 7; k++) begin
+    logic [1:0] write_resp;
+    logic [1:0] read_resp;
+    longint hs;
+    u_axil.write_ok(REG_IRQ_MASK, rises ? 0 : 32'h4);
+    u_axil.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    u_axil.read(16'h01C, read_data[k], read_resp);
+    u_axil.write_ok(REG_ERR, 32'hFFFF_FFFF);
+    repeat (3) @(posedge clk);
+    check(irq == !rises, $sformatf("%s: irq %0b before the write", label, irq));
+    change[k] = -1;
+    fork
+      write_meets_read(address, data, address, k, write_resp, read_data[k], read_resp);
+      begin
+        @(negedge clk);
+        repeat (30) begin
+          @(posedge clk);
+          if (irq == rises && change[k] < 0) change[k] = cycle;
+        end
+      end
+    join
+    hs = u_axil.aw_cycle;
+    check(change[k] - u_axil.b_cycle == 1 || change[k] - u_axil.b_cycle == 2, $sformatf(
+          "%s: irq changed in cycle %0d, B of the write in %0d", label, change[k],
+          u_axil.b_cycle));
+    check(u_axil.b_cycle - hs == REG_LATENCY, $sformatf(
+          "%s: B %0d cycles after the handshake", label, u_axil.b_cycle - hs));
+    if (k < REG_LATENCY - 1)
+      check(read_data[k] === old_value, $sformatf(
+            "%s: read %0d after the write gave 0x%0h, expected the old 0x%0h", label, k,
+            read_data[k], old_value));
+    else if (k > REG_LATENCY - 1)
+      check(read_data[k] === new_value, $sformatf(
+            "%s: read %0d after the write gave 0x%0h, expected the new 0x%0h", label, k,
+            read_data[k], new_value));
+    else if (read_data[k] === new_value)
+      // the register held the new value in the cycle of B
+      check(change[k] - u_axil.b_cycle == 1, $sformatf(
+            "%s: the read meeting the write saw the new value, irq changed %0d cycles after B",
+            label, change[k] - u_axil.b_cycle));
+    else
+      check(read_data[k] === old_value && change[k] - u_axil.b_cycle == 2, $sformatf(
+            "%s: the read meeting the write gave 0x%0h, irq changed %0d cycles after B", label,
+            read_data[k], change[k] - u_axil.b_cycle));
+  end
+endtask
+
+// STATUS.BUSY after a PUSH, and a calibration write right behind the PUSH. A read sampling a
+// cycle before B sees the engine idle, and one sampling B + 2 or later sees it busy. The strict
+// form also requires idle in the cycle of B.
+task automatic status_after_push(input bit strict);
+  /*verilator no_inline_task*/
+  job_desc_t job;
+  logic [31:0] value;
+  logic [31:0] err;
+  int busy_from;
+  busy_from = -1;
+  for (int k = 0; k < 7; k++) begin
+    logic [1:0] push_resp;
+    logic [1:0] read_resp;
+    logic [1:0] cal_resp;
+    logic [31:0] settle;
+    string label = $sformatf("STATUS read %0d cycles after the PUSH", k);
+    job = rb_job(580 + k, 8'h01, 1, 1, 1);
+    stage(job);
+    write_meets_read(REG_CTRL, 32'h1, REG_STATUS, k, push_resp, value, read_resp);
+    check(push_resp === RESP_OKAY && read_resp === RESP_OKAY, $sformatf(
+          "%s: PUSH answered %0d and the read %0d", label, push_resp, read_resp));
+    if (push_resp === RESP_OKAY) u_sb.add_job(job, u_axil.b_cycle);
+    if (k < REG_LATENCY - (strict ? 0 : 1))
+      check(value[STATUS_BUSY] == 0, $sformatf("%s: STATUS 0x%0h busy", label, value));
+    else if (k > REG_LATENCY)
+      check(value[STATUS_BUSY] == 1 && value[3:1] == 1, $sformatf(
+            "%s: STATUS 0x%0h, expected busy with one job", label, value));
+    if (value[STATUS_BUSY] && busy_from < 0) busy_from = k;
+    check(!(busy_from >= 0 && !value[STATUS_BUSY]), $sformatf(
+          "%s: STATUS 0x%0h idle after a read at %0d saw it busy", label, value, busy_from));
+
+    // a write accepted in the cycle after the PUSH's B handshake is served only while idle
+    u_axil.write_timed(REG_SETTLE, 32'(300 + k), 0, 0, cal_resp);
+    u_axil.read_ok(REG_SETTLE, settle);
+    u_axil.read_ok(REG_ERR, err);
+    if (cal_resp === RESP_OKAY)
+      check(settle == 32'(300 + k) && err == 0, $sformatf(
+            "%s: SETTLE write behind the PUSH served, SETTLE %0d, ERR 0x%0h", label, settle, err));
+    else
+      check(cal_resp === RESP_SLVERR && settle == cal.settle && err == (1 << ERR_BUSY), $sformatf(
+            "%s: SETTLE write behind the PUSH answered %0d, SETTLE %0d, ERR 0x%0h", label,
+            cal_resp, settle, err));
+    u_axil.write_ok(REG_ERR, err);
+    wait_done(20000);
+    u_axil.write_ok(REG_SETTLE, cal.settle);
+  end
+  $display("[%0d] STATUS first read busy %0d cycles after the PUSH handshake", cycle, busy_from);
+endtask
+
+task automatic test_meet_status();
+  /*verilator no_inline_task*/
+  logic [31:0] value;
+  logic [1:0] resp;
+  setup(default_cal());
+  clear_errors();
+
+  // irq from IRQ_MASK and from a W1C of IRQ_STATUS
+  irq_after_write(REG_IRQ_MASK, 32'h4, 0, 32'h4, 1'b1, "IRQ_MASK enabling error");
+  irq_after_write(REG_IRQ_STATUS, 32'h4, 32'h4, 0, 1'b0, "W1C of IRQ_STATUS.error");
+  u_axil.write_ok(REG_IRQ_MASK, 0);
+
+  // IRQ_STATUS.error is set again by an event whose ERR bit is already set
+  clear_errors();
+  u_axil.write_ok(REG_IRQ_MASK, 32'h4);
+  u_axil.read(16'h01C, value, resp);
+  u_axil.read_expect(REG_IRQ_STATUS, 32'h4, RESP_OKAY);
+  u_axil.write_ok(REG_IRQ_STATUS, 32'h4);
+  repeat (3) @(posedge clk);
+  check(!irq, "irq high after the W1C of IRQ_STATUS.error");
+  u_axil.write(16'h0400, 32'h1, 4'hF, resp);
+  check(resp === RESP_SLVERR, $sformatf("write of unmapped 0x400 answered %0d", resp));
+  u_axil.read_expect(REG_IRQ_STATUS, 32'h4, RESP_OKAY);
+  repeat (2) @(posedge clk);
+  check(irq, "irq low after a second ADDR refusal with ERR.ADDR already set");
+  u_axil.read_expect(REG_ERR, 32'h1 << ERR_ADDR, RESP_OKAY);
+  u_axil.write_ok(REG_IRQ_MASK, 0);
+  clear_errors();
+
+  status_after_push(1'b0);
+endtask
+
+// STATUS.BUSY one cycle behind the engine is still low in the cycle of the PUSH's B, which a
+// read 2 cycles after the PUSH's handshake samples.
+task automatic test_meet_busy_lag();
+  /*verilator no_inline_task*/
+  setup(default_cal());
+  clear_errors();
+  status_after_push(1'b1);
+endtask

@@ -56,12 +56,15 @@ $(foreach t,$(PLAN_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t) +WATCHDOG=2
 
 # requests aimed at each other on one address or resource, and the exact access latencies
 MEET_TESTS := top_meet_latency top_meet_weights top_meet_push_read top_meet_window \
-  top_meet_reset_weights top_meet_regs top_meet_idle_edge
+  top_meet_reset_weights top_meet_regs top_meet_idle_edge top_meet_status \
+  top_meet_busy_lag
 TESTS += $(MEET_TESTS)
 $(foreach t,$(MEET_TESTS),$(eval $(t)_TOP := tb))
 $(foreach t,$(MEET_TESTS),$(eval $(t)_DUT := jrb_top))
 $(foreach t,$(MEET_TESTS),$(eval $(t)_SEED := 1))
 $(foreach t,$(MEET_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t)))
+# STATUS.BUSY is already high in the cycle a PUSH takes effect, not one cycle behind the engine
+KNOWN_FAIL += top_meet_busy_lag
 
 # dumps read by the scripts in dv/analysis
 top_weights_window_ARGS += +DEMOD_DUMP=$(BUILD)/test/top_weights_window.demod
