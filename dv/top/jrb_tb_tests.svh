@@ -659,6 +659,8 @@ task automatic run_test(input string name);
     "top_meet_idle_edge": test_meet_idle_edge();
     "top_meet_status": test_meet_status();
     "top_meet_busy_lag": test_meet_busy_lag();
+    "top_meet_abort_unwinding": test_meet_abort_unwinding();
+    "top_meet_counter_lag": test_meet_counter_lag();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

@@ -752,7 +752,7 @@ task automatic status_after_push(input bit strict);
     check(!(busy_from >= 0 && !value[STATUS_BUSY]), $sformatf(
           "%s: STATUS 0x%0h idle after a read at %0d saw it busy", label, value, busy_from));
 
-    // a write accepted in the cycle after the PUSH's B handshake is served only while idle
+    // a calibration write right behind the PUSH, served with its effect or refused without
     u_axil.write_timed(REG_SETTLE, 32'(300 + k), 0, 0, cal_resp);
     u_axil.read_ok(REG_SETTLE, settle);
     u_axil.read_ok(REG_ERR, err);
@@ -809,4 +809,123 @@ task automatic test_meet_busy_lag();
   setup(default_cal());
   clear_errors();
   status_after_push(1'b1);
+endtask
+
+// ABORT WHILE AN ABORT UNWINDS
+// The first abort drops three queued jobs whose job-end records wait for room in the held
+// result stream. A second abort during the unwinding has no effect and does not restart the
+// holdoff, so the next job's first shot comes by the end event of the shot the first abort
+// let finish plus REP_DELAY, well before the second abort plus REP_DELAY.
+task automatic test_meet_abort_unwinding();
+  /*verilator no_inline_task*/
+  cal_t value;
+  job_desc_t job;
+  logic [31:0] status;
+  logic [1:0] resp;
+  longint end_event;
+  longint second_abort;
+  int shots_before;
+  value = default_cal();
+  value.rep_delay = 1500;
+  value.settle = 1500;
+  setup(value);
+  clear_errors();
+  fill_result_fifo(60, 20);
+  job = rb_job(205, 8'h0F, 1, 1, 1);
+  stage(job);
+  for (int i = 0; i < 3; i++) begin
+    job.job_id  = 205 + i;
+    job.seed_lo = rb_job(205 + i, 8'h0F, 1, 1, 1).seed_lo;
+    job.seed_hi = rb_job(205 + i, 8'h0F, 1, 1, 1).seed_hi;
+    u_axil.write_ok(REG_JOB_SEED_LO, job.seed_lo);
+    u_axil.write_ok(REG_JOB_SEED_HI, job.seed_hi);
+    push_staged(job, RESP_OKAY);
+  end
+  check(u_sb.state == 1, "the running shot ended before the abort");
+  abort();
+  `JRB_WAIT_FOR(u_sb.state == 0, 20000)
+  end_event = u_sb.last_end;
+  check(end_event > abort_cycle, $sformatf(
+        "end event of the finishing shot in cycle %0d, abort in %0d", end_event, abort_cycle));
+  shots_before = u_sb.shots_seen;
+  job = rb_job(208, 8'h0F, 1, 1, 1);
+  stage(job);
+
+  // second abort while the dropped jobs wait
+  while (cycle < end_event + 300) @(posedge clk);
+  u_axil.read_ok(REG_STATUS, status);
+  check(status[STATUS_ABORTING] == 1, $sformatf("STATUS 0x%0h, expected ABORTING", status));
+  u_axil.write(REG_CTRL, 32'h2, 4'h1, resp);
+  check(resp === RESP_OKAY, $sformatf("second ABORT answered %0d", resp));
+  second_abort = u_axil.b_cycle;
+  push_only(job, RESP_OKAY);
+  while (cycle < end_event + 500) @(posedge clk);
+  u_res.hold_low = 0;
+
+  `JRB_WAIT_FOR(u_sb.shots_seen > shots_before, 5000)
+  $display("[%0d] first shot after the aborts %0d cycles after the end event, second abort %0d after it",
+           cycle, u_sb.shot_start_cycle - end_event, second_abort - end_event);
+  check(u_sb.shot_start_cycle < second_abort + longint'(value.rep_delay), $sformatf(
+        "first shot in cycle %0d, the holdoff was restarted by the second abort in %0d",
+        u_sb.shot_start_cycle, second_abort));
+  check(u_sb.shot_start_cycle == end_event + longint'(value.rep_delay), $sformatf(
+        "first shot in cycle %0d, end event %0d plus REP_DELAY is %0d", u_sb.shot_start_cycle,
+        end_event, end_event + longint'(value.rep_delay)));
+  wait_done(50000);
+  u_axil.read_ok(REG_ERR, status);
+  check((status & ~(32'h1 << ERR_MISSED)) == 0, $sformatf("ERR 0x%0h after the aborts", status));
+endtask
+
+// COUNTER AND ERR BIT
+// An abort in window beat 6 spoils the readout, and one read per pass, aimed k cycles after
+// the abort, samples MISSED_READOUTS or ERR. The counter is read through an input register,
+// so a read whose AR comes in the cycle the counter changes already sees the new count, and
+// ERR.MISSED, set two cycles after the counter changes, is first seen by a read one cycle
+// later.
+task automatic test_meet_counter_lag();
+  /*verilator no_inline_task*/
+  cal_t value;
+  job_desc_t job;
+  logic [31:0] data;
+  logic [31:0] missed_before;
+  logic [1:0] resp;
+  int first_seen[2];
+  value = default_cal();
+  value.ro_delay = 16;
+  setup(value);
+  clear_errors();
+  first_seen = '{-1, -1};
+  for (int target = 0; target < 2; target++)
+  for (int k = 1; k <= 24; k++) begin
+    string label = $sformatf("%s read %0d cycles after the abort",
+                             target == 0 ? "MISSED_READOUTS" : "ERR", k);
+    bit seen;
+    u_axil.read_ok(REG_MISSED_READOUTS, missed_before);
+    job = rb_job(600 + 24 * target + k, 8'h01, 1, 1, 1);
+    push(job);
+    `JRB_WAIT_FOR(u_plant.win_open, 20000)
+    abort_in_window(6, label);
+    repeat (k - 1) @(negedge clk);
+    u_axil.read_timed(target == 0 ? REG_MISSED_READOUTS : REG_ERR, data, resp);
+    check(resp === RESP_OKAY && u_axil.ar_cycle == abort_cycle + k, $sformatf(
+          "%s: AR in cycle %0d, abort in %0d, answered %0d", label, u_axil.ar_cycle, abort_cycle,
+          resp));
+    seen = target == 0 ? data == missed_before + 1 : data[ERR_MISSED];
+    if (target == 0)
+      check(data == missed_before || data == missed_before + 1, $sformatf(
+            "%s: MISSED_READOUTS %0d, %0d before the abort", label, data, missed_before));
+    if (seen && first_seen[target] < 0) first_seen[target] = k;
+    check(!(first_seen[target] >= 0 && !seen), $sformatf(
+          "%s: not seen, though a read %0d cycles after the abort saw it", label,
+          first_seen[target]));
+    wait_done(20000);
+    check_missed(missed_before, 1, label);
+    u_axil.write_ok(REG_ERR, 32'hFFFF_FFFF);
+  end
+  $display("[%0d] the missed readout is first seen %0d cycles after the abort in the counter and %0d in ERR",
+           cycle, first_seen[0], first_seen[1]);
+  check(first_seen[0] > 0 && first_seen[1] > 0, "the sweep did not reach the counter or ERR change");
+  check(first_seen[1] - first_seen[0] == 1, $sformatf(
+        "ERR.MISSED first seen %0d cycles after the counter change, expected 1",
+        first_seen[1] - first_seen[0]));
 endtask
