@@ -661,6 +661,7 @@ task automatic run_test(input string name);
     "top_meet_busy_lag": test_meet_busy_lag();
     "top_meet_abort_unwinding": test_meet_abort_unwinding();
     "top_meet_counter_lag": test_meet_counter_lag();
+    "top_meet_abort_first_beat": test_meet_abort_first_beat();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

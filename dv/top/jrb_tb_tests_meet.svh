@@ -929,3 +929,36 @@ task automatic test_meet_counter_lag();
         "ERR.MISSED first seen %0d cycles after the counter change, expected 1",
         first_seen[1] - first_seen[0]));
 endtask
+
+// ABORT AROUND A SHOT'S FIRST BEAT
+// With the AWG and result streams ready the second shot of a job starts exactly REP_DELAY
+// after the first one's window closed. An abort taking effect in that cycle lets the shot
+// start and finish, and one a cycle or two earlier starts no shot at all.
+task automatic test_meet_abort_first_beat();
+  /*verilator no_inline_task*/
+  job_desc_t job;
+  longint start;
+  int base;
+  u_sb.exact_start = 1;
+  u_sb.expect_survival = 1;
+  setup(default_cal());
+  clear_errors();
+  for (int delta = -2; delta <= 2; delta++) begin
+    string label = $sformatf("abort %0d cycles after the second shot's first beat", delta);
+    job = rb_job(620 + delta + 2, 8'hFF, 1, 1, 3);
+    job.len[0] = 3;
+    base = u_sb.shots_seen;
+    push(job);
+    `JRB_WAIT_FOR(u_sb.shots_seen == base + 1 && u_sb.state == 0 && u_sb.last_end > 0 &&
+                  u_sb.last_end >= u_sb.shot_start_cycle, 20000)
+    start = u_sb.last_end + longint'(cal.rep_delay);
+    abort_at(start + delta, label);
+    wait_done(20000);
+    check(u_sb.shots_seen == base + (delta >= 0 ? 2 : 1), $sformatf(
+          "%s: %0d shots, expected %0d", label, u_sb.shots_seen - base, delta >= 0 ? 2 : 1));
+    if (delta >= 0)
+      check(u_sb.shot_start_cycle == start, $sformatf(
+            "%s: second shot in cycle %0d, expected %0d", label, u_sb.shot_start_cycle, start));
+    check_idle(label);
+  end
+endtask
