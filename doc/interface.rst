@@ -133,8 +133,9 @@ AXI4-Lite
     a pulse bit acts when its byte lane is strobed.
 
 Status timing
-    STATUS.BUSY follows the engine one cycle late, and the sequencer sees a
-    pushed job one cycle after B. The counters are read through an input
+    STATUS.BUSY is set in the B cycle of an accepted PUSH, because a queued
+    job counts as busy. Otherwise it follows the engine one cycle late. The
+    sequencer sees a pushed job one cycle after B. The counters are read through an input
     register, and ERR.LATE, MISSED and ADC are set two cycles after their
     counter changes. IRQ_STATUS.error is set by every event that sets an ERR
     bit, even if the bit was already set. ``irq`` follows IRQ_STATUS and

@@ -723,7 +723,7 @@ endtask
 
 // STATUS.BUSY after a PUSH, and a calibration write right behind the PUSH. A read sampling a
 // cycle before B sees the engine idle, and one sampling B + 2 or later sees it busy. The strict
-// form also requires idle in the cycle of B.
+// form requires busy with one job from the cycle of B, where the job is queued.
 task automatic status_after_push(input bit strict);
   /*verilator no_inline_task*/
   job_desc_t job;
@@ -743,9 +743,9 @@ task automatic status_after_push(input bit strict);
     check(push_resp === RESP_OKAY && read_resp === RESP_OKAY, $sformatf(
           "%s: PUSH answered %0d and the read %0d", label, push_resp, read_resp));
     if (push_resp === RESP_OKAY) u_sb.add_job(job, u_axil.b_cycle);
-    if (k < REG_LATENCY - (strict ? 0 : 1))
+    if (k < REG_LATENCY - 1)
       check(value[STATUS_BUSY] == 0, $sformatf("%s: STATUS 0x%0h busy", label, value));
-    else if (k > REG_LATENCY)
+    else if (k > REG_LATENCY || (strict && k >= REG_LATENCY - 1))
       check(value[STATUS_BUSY] == 1 && value[3:1] == 1, $sformatf(
             "%s: STATUS 0x%0h, expected busy with one job", label, value));
     if (value[STATUS_BUSY] && busy_from < 0) busy_from = k;
@@ -802,8 +802,8 @@ task automatic test_meet_status();
   status_after_push(1'b0);
 endtask
 
-// STATUS.BUSY one cycle behind the engine is still low in the cycle of the PUSH's B, which a
-// read 2 cycles after the PUSH's handshake samples.
+// STATUS.BUSY rises in the cycle of the PUSH's B, because the queued job counts as busy, which
+// a read 2 cycles after the PUSH's handshake samples.
 task automatic test_meet_busy_lag();
   /*verilator no_inline_task*/
   setup(default_cal());

@@ -63,8 +63,6 @@ $(foreach t,$(MEET_TESTS),$(eval $(t)_TOP := tb))
 $(foreach t,$(MEET_TESTS),$(eval $(t)_DUT := jrb_top))
 $(foreach t,$(MEET_TESTS),$(eval $(t)_SEED := 1))
 $(foreach t,$(MEET_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t)))
-# STATUS.BUSY is already high in the cycle a PUSH takes effect, not one cycle behind the engine
-KNOWN_FAIL += top_meet_busy_lag
 
 # dumps read by the scripts in dv/analysis
 top_weights_window_ARGS += +DEMOD_DUMP=$(BUILD)/test/top_weights_window.demod
