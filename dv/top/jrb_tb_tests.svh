@@ -650,6 +650,18 @@ task automatic run_test(input string name);
     "top_plan_records": test_plan_records();
     "top_plan_saturation": test_plan_saturation();
     "top_plan_fifo_full": test_plan_fifo_full();
+    "top_meet_latency": test_meet_latency();
+    "top_meet_weights": test_meet_weights();
+    "top_meet_push_read": test_meet_push_read();
+    "top_meet_window": test_meet_window();
+    "top_meet_reset_weights": test_meet_reset_weights();
+    "top_meet_regs": test_meet_regs();
+    "top_meet_idle_edge": test_meet_idle_edge();
+    "top_meet_status": test_meet_status();
+    "top_meet_busy_lag": test_meet_busy_lag();
+    "top_meet_abort_unwinding": test_meet_abort_unwinding();
+    "top_meet_counter_lag": test_meet_counter_lag();
+    "top_meet_abort_first_beat": test_meet_abort_first_beat();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
