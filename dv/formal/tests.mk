@@ -11,7 +11,8 @@ formal_sby = dv/formal/$(1)/$(1).sby
 formal_how = $$(awk '/^\[engines\]/ { getline; engine = $$0 } \
   /^mode / { mode = $$2 } /^depth / { depth = $$2 } \
   END { how = (mode == "prove") ? "k-induction" : (mode == "bmc") ? "bounded, depth " depth : mode; \
-  if (mode == "prove" && depth != "") how = how " (depth " depth ")"; \
+  if (mode == "prove" && engine ~ /pdr/) how = "unbounded (pdr)"; \
+  else if (mode == "prove" && depth != "") how = how " (depth " depth ")"; \
   print engine ", " how }' $(call formal_sby,$(1)))
 
 .PHONY: formal
