@@ -67,8 +67,8 @@ Findings on the architecture
        reduced tone count.
      - ``make synth`` (cells per unit). ``make pnr`` lays out every unit at
        full size, the demodulator with all eight tones, so no reduced tone
-       count was needed: the demodulator routes at 204,166 cells and its 8
-       macros with +105 ps of setup slack at the slow corner and +11 ps of
+       count was needed: the demodulator routes at 208,243 cells and its 8
+       macros with +22.1 ps of setup slack at the slow corner and +3.5 ps of
        hold slack at the fast one, with every net routed and no DRC
        violation (Layout, Results)
    * - 7
