@@ -8,6 +8,7 @@ dv/top/jrb_tb_res_mon.sv
 dv/top/jrb_tb_awg_mon.sv
 dv/top/jrb_tb_sb.sv
 dv/top/jrb_tb_ident.sv
+dv/top/jrb_tb_cover.sv
 dv/top/tb.sv
 dv/plant/jrb_plant.c
 dv/top/jrb_tb_regs.c
