@@ -29,4 +29,6 @@ rtl/jrb_emit_opq.sv
 rtl/jrb_emit_holdoff.sv
 rtl/jrb_emit_timeline.sv
 rtl/jrb_emit.sv
+dv/formal/common/jrb_emit_formal_ports.svh
+dv/formal/common/jrb_emit_formal_env.svh
 dv/formal/emit_top/emit_top_formal.sv
