@@ -14,4 +14,6 @@ rtl/jrb_pkg.sv
 rtl/jrb_cliff1_tables_pkg.sv
 rtl/jrb_cliff1_group.sv
 rtl/jrb_emit_inbuf.sv
+dv/formal/common/jrb_credit_formal_ports.svh
+dv/formal/common/jrb_credit_formal_env.svh
 dv/formal/cliff1_credit/cliff1_credit_formal.sv

@@ -17,23 +17,14 @@ module cliff1_credit_formal
     input logic                in_ilv_en,
     input logic [    C1_W-1:0] in_ilv_idx,
 
-    // FLUSH, as the algebra and the emitter lane see it
-    input logic                flush,
-    input logic                keep_valid,
-    input logic [SHOTID_W-1:0] keep_id,
-    input logic                lane_keep,
-    input logic [SHOTID_W-1:0] lane_keep_id,
-
-    input logic pop
+`include "jrb_credit_formal_ports.svh"
 );
 
+  // ALGEBRA
   logic   in_ready;
   logic   cliff_valid;
   cliff_t cliff_data;
-  cliff_t buffer_data;
   logic   credit;
-  logic   head_valid;
-  cliff_t head;
 
   jrb_cliff1_group #(
       .DEPTH(DEPTH)
@@ -55,42 +46,7 @@ module cliff1_credit_formal
       .credit    (credit)
   );
 
-  // The index plays no part in credits, so it is cut here to keep the tables out.
-  always_comb begin
-    buffer_data = cliff_data;
-    buffer_data.idx = '0;
-  end
-
-  jrb_emit_inbuf #(
-      .DEPTH(DEPTH)
-  ) u_inbuf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (cliff_valid),
-      .in_data   (buffer_data),
-      .credit    (credit),
-      .head_valid(head_valid),
-      .head      (head),
-      .pop       (pop),
-      .flush     (flush),
-      .keep      (lane_keep),
-      .keep_id   (lane_keep_id)
-  );
-
-  // RESET AT THE START
-  logic first = 1'b1;
-
-  always_ff @(posedge clk) first <= 1'b0;
-
-  always_comb begin
-    if (first) assume (!rst_n);
-  end
-
-  // ENVIRONMENT
-  // The expander pops only a present head and never in a flush cycle.
-  always_comb begin
-    if (rst_n && pop) assume (head_valid && !flush);
-  end
+`include "jrb_credit_formal_env.svh"
 
   // CREDITS
   // Every credit is held by the algebra, by an item in its stages or output register, by a

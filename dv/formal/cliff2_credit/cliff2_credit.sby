@@ -19,4 +19,6 @@ rtl/jrb_cliff2_mul.sv
 rtl/jrb_cliff2_inv.sv
 rtl/jrb_cliff2_lane.sv
 rtl/jrb_emit_inbuf.sv
+dv/formal/common/jrb_credit_formal_ports.svh
+dv/formal/common/jrb_credit_formal_env.svh
 dv/formal/cliff2_credit/cliff2_credit_formal.sv
