@@ -70,6 +70,41 @@ module jrb_tb_axil (
     end
   endtask
 
+  // RESPONSES
+  // Waits with BREADY high for the B handshake of a write to addr.
+  task automatic await_b(input logic [15:0] addr, output logic [1:0] resp);
+    /*verilator no_inline_task*/
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!bvalid && waited < timeout_cycles);
+    if (waited >= timeout_cycles) fail($sformatf("BVALID timeout at 0x%0h", addr));
+    b_cycle = cycle;
+    resp = bresp;
+    @(negedge clk);
+    bready = 0;
+  endtask
+
+  // Waits with RREADY high for the R handshake of a read of addr.
+  task automatic await_r(input logic [15:0] addr, output logic [31:0] data,
+                         output logic [1:0] resp);
+    /*verilator no_inline_task*/
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!rvalid && waited < timeout_cycles);
+    if (waited >= timeout_cycles) fail($sformatf("RVALID timeout at 0x%0h", addr));
+    r_cycle = cycle;
+    data = rdata;
+    resp = rresp;
+    @(negedge clk);
+    rready = 0;
+  endtask
+
   // WRITE
   // Presents AW and W together or one ahead of the other by a few cycles.
   task automatic write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
@@ -124,16 +159,7 @@ module jrb_tb_axil (
       end
     join
     bready = 1;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!bvalid && waited < timeout_cycles);
-    if (waited >= timeout_cycles) fail($sformatf("BVALID timeout at 0x%0h", addr));
-    b_cycle = cycle;
-    resp = bresp;
-    @(negedge clk);
-    bready = 0;
+    await_b(addr, resp);
   endtask
 
   // READ
@@ -225,18 +251,8 @@ module jrb_tb_axil (
     @(negedge clk);
     arvalid = 0;
     rready  = 1;
-    waited  = 0;
     r_cycle = -1;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!rvalid && waited < timeout_cycles);
-    if (waited >= timeout_cycles) fail($sformatf("RVALID timeout at 0x%0h", addr));
-    r_cycle = cycle;
-    data = rdata;
-    resp = rresp;
-    @(negedge clk);
-    rready = 0;
+    await_r(addr, data, resp);
   endtask
 
   // CHECKED ACCESSES
@@ -307,16 +323,7 @@ module jrb_tb_axil (
         wvalid = 0;
       end
     join_none
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!bvalid && waited < timeout_cycles);
-    if (waited >= timeout_cycles) fail($sformatf("BVALID timeout at 0x%0h", addr));
-    b_cycle = cycle;
-    resp = bresp;
-    @(negedge clk);
-    bready = 0;
+    await_b(addr, resp);
   endtask
 
   task automatic read_timed(input logic [15:0] addr, output logic [31:0] data,
@@ -338,17 +345,7 @@ module jrb_tb_axil (
     if (rvalid) fail($sformatf("RVALID in the cycle of the AR handshake at 0x%0h", addr));
     @(negedge clk);
     arvalid = 0;
-    waited  = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!rvalid && waited < timeout_cycles);
-    if (waited >= timeout_cycles) fail($sformatf("RVALID timeout at 0x%0h", addr));
-    r_cycle = cycle;
-    data = rdata;
-    resp = rresp;
-    @(negedge clk);
-    rready = 0;
+    await_r(addr, data, resp);
   endtask
 
   // Drops every request at once, for a reset in mid-access.
