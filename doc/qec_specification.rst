@@ -1,0 +1,508 @@
+Jewelry-QEC specification
+=========================
+
+``jrb_qec`` decodes a rotated surface-code patch round by round and keeps a
+Pauli frame for 64 physical qubits. Syndrome rounds enter on one stream and
+become detection events. Each stabilizer type is decoded on its own graph by a
+union-find decoder over sliding windows, and every committed correction row
+goes to the frame unit. The frame unit passes a physical op stream through the
+frame in round order, and the pairing unit corrects each measurement outcome
+with the frame bit of its measure. The block runs on one clock at 333.33 MHz
+and shares no RTL with the RB engine. Ports, registers and field layouts are in
+the Jewelry-QEC interface document.
+
+::
+
+  registers ------> jrb_qec_host <---- events, levels, frame (all units)
+
+  syndromes ---> jrb_qec_front --X layers--> jrb_qec_dec (X) --Z corrections--+
+                               --Z layers--> jrb_qec_dec (Z) --X corrections--+
+                                                                              v
+  ops in ---------------------------------------------------------> jrb_qec_frame ---> ops out
+                                                                         | flip slots
+  raw outcomes -----------------------------------------------------> jrb_qec_meas ---> corrected outcomes
+
+Each decoder holds a ``jrb_qec_graph``, which runs one window at a time.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - value
+     - meaning
+   * - ``D``
+     - 3, 5 or 7; shipped 5
+     - code distance
+   * - ``S``
+     - (D*D - 1)/2
+     - stabilizers of one type
+   * - ``W``
+     - 2D
+     - layers in a decoding window
+   * - ``C``
+     - D
+     - layers committed by a window that is not the last
+   * - ``N``
+     - W*S
+     - vertices of a full window, boundary not counted
+   * - ``NQ``
+     - 64
+     - frame qubits. Data qubit q of the patch is frame qubit q.
+
+A syndrome round is taken to arrive at most once every 333 cycles (one a
+microsecond). The budgets below are counted against that rate.
+
+Code geometry
+-------------
+
+We use the layout of the rotated surface code that stim generates for
+``surface_code:rotated_memory_z``, so that the supports can be checked against
+an independent source. Data qubit ``q = i*D + j`` (row i, column j, both 0 to
+D-1) sits at coordinate (2j+1, 2i+1). Stabilizers sit at the measure positions
+(2x, 2y) with x and y in 0 to D. A position holds an X-type stabilizer when
+x+y is odd and x is neither 0 nor D, and a Z-type stabilizer when x+y is even
+and y is neither 0 nor D. Other positions hold nothing. The data qubits of a
+stabilizer are those of (2x-1, 2y-1), (2x+1, 2y-1), (2x-1, 2y+1) and
+(2x+1, 2y+1) that lie on the patch, which gives weight 4 in the bulk and 2 on
+the boundary.
+
+Stabilizers of one type are numbered 0 to S-1 in row-major order of their
+position, y first, then x. The X-type outcomes of a round are bits 0 to S-1 of
+the syndrome beat, and the Z-type outcomes bits S to 2S-1.
+
+X-type stabilizers detect Z errors, so the X decoder corrects the frame's Z
+bits. Z-type stabilizers detect X errors, and the Z decoder corrects the X
+bits. Every data qubit lies in one or two stabilizers of each type.
+
+The geometry is computed at elaboration by functions of D in
+``jrb_qec_pkg``. No table is typed in.
+
+Detection events
+----------------
+
+The front end counts every accepted syndrome beat as one round. The round
+counter is 32 bits wide, starts at 0 after reset, is left alone by a clear,
+and wraps. Rounds are compared in serial-number order: round a is before round
+b when bit 31 of a - b is set.
+
+A beat with FIRST opens a stream and a beat with FINAL closes it. A beat that
+has both is a stream of one round. For each type, a beat inside a stream whose
+valid bit for the type is set gives one layer, the XOR of its outcomes with the
+previous outcomes of that type in the same stream. The previous outcomes are
+zero at FIRST. When the type is marked random in CONFIG (sampled when the
+FIRST beat is accepted), its first valid beat in the stream gives no layer and
+only becomes the previous outcomes. The next layer of that type is then the
+stream's first layer of the type, and it is marked *first*.
+
+A FINAL beat that also has PERFECT carries syndromes computed from data-qubit
+measurements. Its layers are marked *perfect* and have no measurement error.
+A layer carries the round of its beat.
+
+Each decoder receives one record per accepted round, in round order. The
+record carries a layer or says that the round gives the type no layer (a beat
+without the type's valid bit, the reference beat of a random type, a beat
+dropped for having no open stream). Records also carry the end of a stream.
+
+Decoding graph
+--------------
+
+A window holds R layers of one type (1 <= R <= W), loaded as rows 0 to R-1,
+oldest first. Vertex (r, s) is stabilizer s in row r, and its id is
+1 + r*S + s. The boundary is one virtual vertex with id 0. Every edge weighs
+two half-steps and is empty, half or full.
+
+The edges of vertex (r, s) are numbered in this order, which is also the tie
+order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - edge
+   * - 0 to 3
+     - the k-th data qubit of stabilizer s in ascending qubit order, to the
+       other stabilizer of the type that holds it in row r, or to the boundary
+       when no other does. Slots past the stabilizer's weight are absent.
+   * - 4 (down)
+     - to (r-1, s) for r > 0. For r = 0, to the boundary when the window's
+       row 0 is a *first* layer, and absent otherwise.
+   * - 5 (up)
+     - to (r+1, s) for r < R-1. For r = R-1, to the boundary unless that
+       layer is *perfect*, and absent when it is.
+
+A data-qubit edge between two stabilizers and a stabilizer edge between two
+rows are one edge each, shared by both ends. Edges to the boundary belong to
+their one vertex, so a stabilizer may have two of them.
+
+Decoding rule
+-------------
+
+The decoder is a union-find decoder written as synchronous rules, so that the
+RTL and the reference model give the same correction bit for bit.
+
+1. Load. Every vertex holds its defect bit, with the carried flips of the
+   previous window XORed into row 0. Its id is its own, it has no parent, and
+   every edge is empty.
+2. Relax, one synchronous step at a time, until a step changes nothing. In
+   one step every vertex v looks at itself and at the neighbors across its
+   full edges, with the boundary always at id 0. When the smallest id m among
+   them is below the id of v, v takes m and its parent becomes the lowest slot
+   whose neighbor holds m. Otherwise id and parent stay. Ids and parents are
+   kept from one pass to the next.
+3. From the parent tree, every vertex has a subtree parity, the XOR of its own
+   defect and the subtree parities of the vertices whose parent it is. A vertex
+   without a parent is a root, and its cluster is active when its subtree
+   parity is odd. A vertex whose parent is the boundary is inactive, and every
+   other vertex takes the activity of its parent. The boundary is never
+   active.
+4. If no vertex is active, stop. Otherwise every edge gains one half-step for
+   each active end, saturating at full, and go back to step 2.
+5. The correction is the set of parent edges whose child has an odd subtree
+   parity.
+
+The parity and activity rules depend only on the tree, so the RTL evaluates
+them in the same steps as the id rule. Steps taken at a fixed point change
+nothing, so the RTL may detect stability some cycles late.
+
+Windows and commit
+------------------
+
+Each decoder keeps the uncommitted layers of its type in a ring of W + C
+layers, and a layer leaves the ring when its correction row has been pushed.
+The records of a type are applied in round order. A record with a layer appends
+it, and the end of a stream puts an end mark on the stream's last layer. The
+mark is *immediate* when the closing record is the layer's own record, and
+*deferred* when the stream ends with a later record that gives the type no
+layer (a FINAL beat without the type's valid bit, or FIRST inside an open
+stream). A stream whose last layer is already committed, or that gave the type
+no layer, gets no mark.
+
+Windows are chosen as if after every record the decoder ran at once. Let the
+uncommitted layers be numbered from 0, oldest first.
+
+- When one of layers 0 to W-1 has an end mark, the first such layer e closes
+  the stream's last window, rows 0 to e, and every row is committed. The one
+  exception is a deferred mark on layer W-1. It came after a window had started
+  on those layers, so they are decoded as a normal window first.
+- Otherwise, when W or more layers are present, rows 0 to W-1 form a normal
+  window, and rows 0 to C-1 are committed.
+- Otherwise the decoder waits.
+
+A commit pushes one correction row of D*D bits for each committed row, in row
+order, tagged with the row's round. Rows without a correction are pushed too.
+Bit q of a row is set when the data-qubit edge of qubit q in that row is in the
+correction. In a normal window, every stabilizer edge between rows C-1 and C
+that is in the correction flips the defect of that stabilizer in the next
+window's row 0, which is the current row C. The last window of a stream carries
+nothing over.
+
+Windows of one type run strictly in order, because each needs the carried
+flips of the one before. The two types run independently.
+
+Frontier
+--------
+
+The frontier of a type is the round below which every layer of the type is
+committed. It is the round of the oldest uncommitted layer when there is one,
+and otherwise the round after the last record applied. A round that gives the
+type no layer is therefore passed as soon as every earlier layer is committed,
+and when a stream's last window has committed, the frontier of each type is at
+least the closing round plus one, whichever type the closing beat carried. A
+type that gets no layers never holds back ops. The frontier moves only after
+the correction rows of the layers it passes are in the correction queue.
+
+Flow control
+------------
+
+The syndrome TREADY is low while either ring is full, or while the front end
+cannot pass a record on. A correction queue (16 rows a type) that is full stops
+its decoder's commit, and a stopped decoder fills its ring. A stalled
+``m_axis_op`` stops the forward pointer, and a stalled ``m_axis_meas`` fills
+the outcome queue. No queue ever drops data for lack of room.
+
+Window time
+-----------
+
+The throughput target at D = 5 is that no input pattern stalls the syndrome
+stream at one round every 333 cycles. A normal window starts when its W-th
+layer is written, and the ring has room for C more layers, so the stream does
+not stall as long as every window finishes within C*333 = 1,665 cycles.
+
+The number of passes of a window follows from the rule. Take an active cluster
+at some pass. It is odd, so at least one of the clusters that merged into it
+was odd and not joined to the boundary at the pass before, and so back to a
+single defect u. That defect's cluster grew at every step, and after 2k growth
+steps it holds every vertex within k hops of u. Every stabilizer is at most
+h = (D-1)/2 hops from the spatial boundary (measured from the package's
+geometry: 1, 2 and 3 at D = 3, 5 and 7), so no cluster is active after 2h
+growth steps, and a window takes at most 2h + 1 = D passes.
+
+Within a pass, a parent tree spans at most N + 1 vertices with the boundary, so
+its depth is at most N. The final id of a vertex arrives along its tree path,
+so ids are stable within N steps. Subtree parities settle at most N steps after
+the tree and activities at most N steps after the root's parity, so a pass
+reaches its fixed point within 3N steps, and one more step shows that nothing
+changes. The first pass has no full edge, so it settles within 2 steps.
+
+The RTL adds these cycles (measured by the graph's unit bench):
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - cycles
+   * - window load, from the ring to the graph's first step
+     - 2
+   * - stability detection after the first unchanged step
+     - 2
+   * - growth, per pass that is not the last
+     - 1
+   * - commit, per row pushed, queue ready
+     - 1
+   * - window end, after the last row
+     - 1
+
+The worst-case window time is then 2 + (2 + 1 + 2) + (D-1)*(3N + 1 + 2) +
+(D-1) + R + 1, with R the committed rows, at most W.
+
+.. list-table::
+   :header-rows: 1
+
+   * - D
+     - N
+     - passes
+     - worst case (cycles)
+     - budget C*333
+   * - 3
+     - 24
+     - 3
+     - 166
+     - 999
+   * - 5
+     - 120
+     - 5
+     - 1,474
+     - 1,665
+   * - 7
+     - 336
+     - 7
+     - 6,094
+     - 2,331
+
+At D = 5 the bound is under budget, so the stream never stalls at the stated
+rate. At D = 7 it is not, and the D = 7 target is stated only at p = 1%.
+
+The patterns that come nearest the bound have the largest clusters and the
+longest trees: every vertex of the window a defect (one cluster of N vertices),
+and the defects of a long path through the window graph that touches no vertex
+next to the spatial boundary, with the lowest id at one end (the deepest tree).
+The top-level tests run both at D = 5.
+
+Pauli frame unit
+----------------
+
+The frame holds an X bit and a Z bit for each of the 64 qubits, all zero after
+reset and after a clear.
+
+Ops enter a queue of 64 entries in arrival order. An op with an unknown opcode,
+or a two-qubit op whose two qubits are equal, is dropped at the input and
+counted (ERR_BAD_OP). Every other op gets an effective stamp. When its stamp is
+before the effective stamp of the previous queued op since reset or clear, it
+takes that stamp and is counted (ERR_STAMP). An op whose effective stamp is
+before the round counter's next round, as it stands at the start of the op's
+handshake cycle, is late and is counted (ERR_LATE). An op and the beat of its
+own round accepted in one cycle therefore make the op on time.
+
+Two pointers walk the queue, both strictly in arrival order, and an entry is
+freed when both have passed it.
+
+- The forward pointer presents each op on ``m_axis_op`` with the effective
+  stamp in place of the received one. It passes a Pauli without presenting it.
+  It waits at a measure while the flip queue is full, and at a Z rotation until
+  the frame pointer has executed that rotation.
+- The frame pointer executes each op on the frame once the forward pointer has
+  passed it, that is, once the op has been presented on ``m_axis_op`` or, for a
+  Pauli, skipped. A Z rotation is executed first, as above. An op with effective
+  stamp r that is not late waits until both frontiers have reached r and
+  neither correction queue holds a row of a round before r. A late op does not
+  wait for either.
+- A correction row of round l is applied when the op at the frame pointer has
+  an effective stamp after l, or when the frame pointer has no op to execute.
+  The X decoder's rows flip Z bits and the Z decoder's rows flip X bits.
+
+An op stamped r therefore sits after round r-1 and before round r. It is
+executed after every correction of a round before r and before any correction
+of round r or later. The measures of the data qubits whose outcomes give the
+PERFECT beat of round T are stamped T+1, so that the corrections of that
+layer reach their outcomes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - ops
+     - frame rule
+     - forwarded
+   * - Pauli
+     - X, Y, Z
+     - X flips x, Z flips z, Y flips both
+     - no
+   * - one-qubit Clifford
+     - H
+     - swap x and z
+     - yes
+   * -
+     - S, S dagger
+     - z ^= x
+     - yes
+   * -
+     - SX, SX dagger
+     - x ^= z
+     - yes
+   * - two-qubit Clifford
+     - CNOT (a control, b target)
+     - x_b ^= x_a, z_a ^= z_b
+     - yes
+   * -
+     - CZ
+     - z_a ^= x_b, z_b ^= x_a
+     - yes
+   * -
+     - SWAP
+     - swap both bits of a and b
+     - yes
+   * - Z rotation
+     - T, T dagger, PHASE
+     - when x_a is set, an X op on a is forwarded just ahead of the rotation,
+       and x_a is cleared
+     - yes
+   * - measure
+     - MZ, MX
+     - the flip is x_a (MZ) or z_a (MX). The frame is unchanged.
+     - yes, and reserves a flip slot
+   * - reset
+     - RESET
+     - x_a and z_a cleared
+     - yes
+
+The inserted X op carries the rotation's effective stamp, qubit a, zero in
+every other field, and TUSER's inserted bit. A late op is forwarded with TUSER's
+late bit. Syndrome extraction circuits must not pass through this unit, because
+their ops would wait on corrections that need later rounds.
+
+Measurement pairing
+-------------------
+
+A measure reserves a flip slot in the cycle it is first presented on
+``m_axis_op``, and the frame pointer fills the oldest unfilled slot when it
+executes the measure. Both happen in forward order. Raw outcomes enter a second queue in
+arrival order. When the oldest slot is filled and the oldest outcome is
+present, the two leave as one corrected outcome. Its sequence number counts
+the slots reserved since reset or clear.
+
+Both queues hold 64 entries, as many as the op queue. The final data measures
+of a patch are forwarded before their flips can exist, because their outcomes
+make the PERFECT beat that the flips wait for, so no outcome of a forwarded
+measure is ever refused for lack of room. A full flip queue stops the forward
+pointer at a measure, and ``s_axis_meas`` TREADY is low only while the outcome
+queue is full.
+
+A raw outcome that arrives when every reserved slot already has its outcome
+is dropped and counted (ERR_UNPAIRED). An outcome accepted in the cycle that a
+slot is reserved pairs with that slot.
+
+Clear and reset
+---------------
+
+A clear (CTRL.CLEAR) takes one cycle, the clear cycle, which is the cycle after
+the write's last handshake. In the clear cycle no stream input is ready. At its
+end the open stream is dropped, both rings, windows, carried flips and
+correction queues are emptied, both frontiers move to the round counter's next
+round, the op queue and both pointers, the previous stamp, the flip queue and
+the outcome queue are emptied, the sequence number returns to 0, and the frame
+is zeroed. The round counter, the registers, the error bits and the counters
+are left alone. A beat already presented on ``m_axis_op`` or ``m_axis_meas``
+stays presented until it is taken, as AXI4-Stream requires, and nothing queued
+behind it survives.
+
+A clear does not stop outcomes already in flight from the readout. At the end
+of the clear cycle, the number of reserved slots whose outcomes have not
+arrived is added to a discard counter, and that many raw outcomes are dropped
+first after the clear. They are counted in DISCARDS, apart from the errors.
+This keeps the outcome of a measure forwarded before a clear from pairing with
+the slot of a measure forwarded after it.
+
+While ``rst_n`` is low no port accepts a transfer and no output offers one.
+Reset clears everything a clear does, and also the round counter, registers,
+error bits and counters. The readout source must be reset with the block,
+because outcomes in flight across a reset cannot be told apart.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - case
+     - action
+   * - ERR_NO_STREAM
+     - syndrome beat without FIRST while no stream is open
+     - the round is counted and gives no layer
+   * - ERR_PERFECT
+     - PERFECT without FINAL
+     - taken as an ordinary round
+   * - ERR_FIRST
+     - FIRST while a stream is open
+     - the open stream is closed as by a FINAL without PERFECT at the round
+       before, then the new one opens
+   * - ERR_BAD_OP
+     - unknown opcode, or a two-qubit op on one qubit
+     - dropped, not forwarded
+   * - ERR_LATE
+     - op whose effective stamp is before the next round
+     - takes its turn in arrival order without waiting for corrections
+   * - ERR_STAMP
+     - stamp before the previous op's effective stamp
+     - takes the previous effective stamp
+   * - ERR_UNPAIRED
+     - raw outcome with no reserved slot waiting for one
+     - dropped
+
+Each error sets its sticky bit in ERR and increments its 32-bit saturating
+counter, once for each case. One op may be both late and out of order, and a
+beat with PERFECT and neither FINAL nor an open stream counts both
+ERR_NO_STREAM and ERR_PERFECT.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - figure
+   * - corrections against the reference model
+     - bit-exact on every window of every test
+   * - every commit explains the defects of its rows
+     - every window, checked in simulation
+   * - syndrome rounds at one per 333 cycles, D = 5
+     - no TREADY stall for any input, worst-case window time under C*333 cycles
+   * - the same at D = 7
+     - no stall at p = 1%
+   * - FINAL beat to the last corrected outcome of the measures stamped T+1,
+       D = 5
+     - at most 1,665 cycles for any input
+   * - logical failures of a Z memory of 3D rounds at p = 1%
+     - D = 5 below D = 3, each at most twice PyMatching's on the same samples
+   * - frame-corrected outcomes
+     - equal to those of the intended circuit whenever the true errors times
+       the committed corrections is a stabilizer, otherwise counted as a
+       logical failure
+
+The noise of the statistical targets is phenomenological: independent X and Z
+flips of each data qubit with probability p before every round, and a flip of
+each syndrome outcome with probability p.
