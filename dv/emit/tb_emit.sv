@@ -1,4 +1,4 @@
-// Emitter testbench at reduced queue depths, with a Clifford feed slow enough for late ops.
+// Emitter testbench at reduced queue depths, for late ops, flushes and the holdoff limit.
 module tb_emit;
   import jrb_pkg::*;
   import jrb_model_dpi::*;
@@ -93,10 +93,16 @@ module tb_emit;
   assign state_bus.invalid = 1'b0;
   assign state_bus.tag = '0;
   assign state_bus.state = '0;
-  assign flush_bus.abort = 1'b0;
-  assign flush_bus.flush = 1'b0;
-  assign flush_bus.keep_valid = 1'b0;
-  assign flush_bus.keep_id = '0;
+
+  // ABORT AND FLUSH
+  // A test requests an abort at a falling edge. The abort is sent in the next cycle and the
+  // flush one cycle later unless the emitter is idle, keeping the started shot until its MEAS
+  // handshake, as the sequencer does. Its process and the drop counters are declared at the
+  // end of the module, after every process that draws random numbers, because each static
+  // process is seeded in declaration order and the late-op stimulus must keep its seeds.
+  bit abort_request = 1'b0;
+  bit kept_valid;
+  logic [SHOTID_W-1:0] kept_id;
 
   // SHOTS
   typedef struct {
@@ -189,6 +195,79 @@ module tb_emit;
     shot_count++;
   endfunction
 
+  // FLUSH MODEL
+  // The flush drops every shot but the kept one from the issue and start queues and from the
+  // Clifford feed, and the kept shot's Cliffords go on at full rate. Cliffords of a dropped
+  // shot can still reach the emitter in the flush cycle and after it. A test plans them in
+  // stale_plan as a channel and a delay from the flush cycle, and each is put at the front of
+  // its channel's feed in its cycle.
+  typedef struct {
+    int     channel;
+    int     delay;
+  } stale_plan_t;
+
+  typedef struct {
+    int     channel;
+    cliff_t item;
+    longint at;
+  } stale_t;
+
+  stale_plan_t stale_plan[$];
+  stale_t stale_q[$];
+  int flushes = 0;
+
+  function automatic bit kept(input logic [SHOTID_W-1:0] id);
+    return flush_bus.keep_valid && id == flush_bus.keep_id;
+  endfunction
+
+  function automatic void apply_flush();
+    logic [SHOTID_W-1:0] dropped[$];
+    foreach (start_q[i]) dropped.push_back(start_q[i].desc.tag.shot_id);
+    foreach (issue_q[i]) dropped.push_back(issue_q[i].desc.tag.shot_id);
+    start_q.delete();
+    issue_q.delete();
+    for (int c = 0; c < NCHAN; c++) begin
+      cliff_t kept_feed[$];
+      int kept_gap[$];
+      for (int i = 0; i < feed[c].size(); i++) begin
+        if (kept(feed[c][i].shot_id)) begin
+          kept_feed.push_back(feed[c][i]);
+          kept_gap.push_back(0);
+        end
+      end
+      feed[c] = kept_feed;
+      gap[c] = kept_gap;
+      wait_left[c] = 0;
+    end
+
+    if (stale_plan.size() != 0 && dropped.size() == 0) fail("the flush dropped no shot");
+    foreach (stale_plan[i]) begin
+      stale_t entry;
+      if (dropped.size() == 0) break;
+      entry.channel = stale_plan[i].channel;
+      entry.item = '0;
+      entry.item.shot_id = dropped[0];
+      entry.item.idx = CIDX_W'(5 + 3 * i);
+      entry.at = cycle + longint'(stale_plan[i].delay);
+      stale_q.push_back(entry);
+    end
+    stale_plan.delete();
+    flushes++;
+  endfunction
+
+  function automatic void inject_stale();
+    stale_t waiting[$];
+    foreach (stale_q[i]) begin
+      if (stale_q[i].at <= cycle) begin
+        feed[stale_q[i].channel].push_front(stale_q[i].item);
+        gap[stale_q[i].channel].push_front(0);
+      end else begin
+        waiting.push_back(stale_q[i]);
+      end
+    end
+    stale_q = waiting;
+  endfunction
+
   // DRIVERS
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -201,6 +280,9 @@ module tb_emit;
         wait_left[c] = 0;
       end
     end else begin
+      if (flush_bus.flush) apply_flush();
+      inject_stale();
+
       // shot descriptors, taken at the next rising edge when ready
       shot_bus.valid = issue_q.size() != 0;
       if (issue_q.size() != 0) shot_bus.shot = issue_q[0].desc;
@@ -390,6 +472,27 @@ module tb_emit;
     beat_index++;
   endfunction
 
+  // A flush keeps the ops of the shot that plays, up to its MEAS, in the queue of each lane
+  // the shot uses, and empties every other queue. Nothing is written in the flush cycle, and
+  // the beat built in it pops only ops of the kept shot.
+  function automatic void flush_arrivals();
+    for (int l = 0; l < NQ; l++) begin
+      int last;
+      if (!u_dut.lane_keep[l]) begin
+        arrived[l].delete();
+        continue;
+      end
+      last = arrived[l].size() - 1;
+      for (int i = 0; i < arrived[l].size(); i++) begin
+        if (arrived[l][i].slot[2:0] == 3'(OP_MEAS)) begin
+          last = i;
+          break;
+        end
+      end
+      while (arrived[l].size() > last + 1) void'(arrived[l].pop_back());
+    end
+  endfunction
+
   always @(negedge clk) begin
     if (rst_n) begin
       // op queue writes of this cycle
@@ -417,6 +520,7 @@ module tb_emit;
 
       if (tvalid && !stalled) check_beat();
       if (!tvalid && in_shot) fail("TVALID low inside a shot");
+      if (flush_bus.flush) flush_arrivals();
     end
   end
 
@@ -424,6 +528,7 @@ module tb_emit;
   always @(posedge clk) begin
     stalled <= tvalid && !tready;
     if (meas_bus.meas) win_end_at <= cycle + WINDOW;
+    else if (flush_bus.abort && win_end_at > cycle) win_end_at <= cycle + 1;
   end
 
   // window end a fixed time after the MEAS handshake
@@ -629,27 +734,10 @@ module tb_emit;
     $display("%0d Cliffords with at most one op and no CZ on the second qubit", pool.size());
   endtask
 
-  initial begin
-    string test;
+  // LATE OPS
+  task automatic run_late_op();
+    /*verilator no_inline_task*/
     int gate;
-    if (!$value$plusargs("TEST=%s", test)) test = "late_op";
-    cfg = '0;
-    cfg.dur_x90 = DUR_W'(DUR_X90);
-    cfg.dur_x180 = DUR_W'(DUR_X180);
-    cfg.dur_cz = DUR_W'(DUR_CZ);
-    cfg.rep_delay = REP_W'(REP_DELAY);
-    cfg.settle = SETTLE_W'(REP_DELAY);
-    shot_bus.valid = 1'b0;
-    shot_bus.shot = '0;
-    cliff_bus.valid = '0;
-    cliff_bus.data = '0;
-    pair_bus.valid = '0;
-    pair_bus.data = '0;
-    tready = 1'b0;
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-
-    if (test != "late_op") fail({"unknown test ", test});
 
     // RB1, without and with an interleaved X90
     run_job(MODE_RB1, 24, -1, 100);
@@ -671,16 +759,260 @@ module tb_emit;
     $display("RB2 pair rule: %0d late ops, %0d starts on the pair rule", late_phase, held_starts);
     if (held_starts == 0) fail("no shot started on the pair rule");
     if (late_phase == 0) fail("no late op after starts on the pair rule");
+    $display("%0d shots started on the pair rule with a lane below its start level", held_starts);
+  endtask
+
+  // FLUSH WITH CLIFFORDS OF DROPPED SHOTS
+  // Cliffords of flushed shots arrive in the flush cycle and after it, ahead of the kept
+  // shot's remaining Cliffords or of the next shot's. They are dropped without an op and
+  // return their credits, the kept shot plays as the model gives, and the shots after the
+  // flush play from clean queues.
+  int lane_drops = 0;  // Clifford of another shot dropped at the head of a lane's buffer
+  int pair_drops = 0;
+  int flush_drops = 0;  // Clifford of another shot arriving in the flush cycle
+  int flush_takes = 0;  // Clifford of the kept shot arriving in the flush cycle
+
+  // One shot of every group from the model, fed at full rate. Its Clifford number hold_index
+  // on the channels in hold_channels waits until a flush.
+  localparam int HOLD_CYCLES = 1_000_000;
+
+  function automatic void flush_shot(input int mode, input int length, input int seed,
+                                     input int hold_index, input int hold_channels[$]);
+    chandle job;
+    int queued[NCHAN];
+    int unsigned packed_qmap;
+    logic [NQ-1:0][QW-1:0] qmap;
+    logic [7:0] mask;
+    mask = (mode == MODE_RB2) ? 8'h0F : 8'hFF;
+    qmap = random_qmap();
+    packed_qmap = 0;
+    for (int q = 0; q < NQ; q++) packed_qmap |= int'(qmap[q]) << (3 * q);
+    job = jrb_job_new(mode, int'(mask), packed_qmap, 0, 0, 0, 20 + mode, 1, 1, 1, seed,
+                      32'h3C3C_0000 + seed);
+    jrb_job_set_len(job, 0, length);
+    jrb_job_set_dur(job, DUR_X90, DUR_X180, DUR_CZ);
+    if (!jrb_job_next_shot(job)) fail("model gave no shot");
+    for (int c = 0; c < NCHAN; c++) queued[c] = feed[c].size();
+    build_shot(job, mode, mask, qmap, 0, 0, 20 + mode, 0);
+    jrb_job_free(job);
+    foreach (hold_channels[i]) begin
+      int c = hold_channels[i];
+      if (feed[c].size() > queued[c] + hold_index) gap[c][queued[c]+hold_index] = HOLD_CYCLES;
+      else fail($sformatf("shot too short to hold Clifford %0d on channel %0d", hold_index, c));
+    end
+  endfunction
+
+  typedef enum int {
+    ABORT_PLAYING,
+    ABORT_READOUT,
+    ABORT_WAITING
+  } abort_point_e;
+
+  // A round plays a long shot, with a shorter one behind it and a third in the issue queue.
+  // The abort comes while the first shot plays, in its readout, or while it waits to start
+  // with its first Cliffords held. In a playing shot, Clifford 10 of the first two channels is
+  // held, so that both channels have credits in the flush cycle: the first then sends the
+  // kept shot's held Clifford and the second a Clifford of a dropped shot, ahead of its own
+  // held one. The other channels of the mode get a Clifford of a dropped shot three cycles
+  // after the flush, and in the other rounds the channels alternate between the two.
+  task automatic flush_round(input int mode, input abort_point_e point, input int seed);
+    /*verilator no_inline_task*/
+    logic [SHOTID_W-1:0] first;
+    int groups;
+    int base;
+    int held[$];
+    int count;
+    longint since;
+    groups = (mode == MODE_RB2) ? NPAIR : NQ;
+    base = (mode == MODE_RB2) ? NQ : 0;
+    first = SHOTID_W'(shot_count);
+    count = flushes;
+    held.delete();
+    if (point == ABORT_PLAYING) held = '{base, base + 1};
+    if (point == ABORT_WAITING) for (int g = 0; g < groups; g++) held.push_back(base + g);
+
+    flush_shot(mode, (mode == MODE_RB2) ? 16 : 40, seed, point == ABORT_WAITING ? 0 : 10, held);
+    held.delete();
+    flush_shot(mode, (mode == MODE_RB2) ? 8 : 20, seed + 1, 0, held);
+    flush_shot(mode, 6, seed + 2, 0, held);
+    for (int g = 0; g < groups; g++) begin
+      stale_plan_t entry;
+      entry.channel = base + g;
+      if (point == ABORT_PLAYING) entry.delay = (g == 1) ? 0 : 3;
+      else entry.delay = (g % 2 == 0) ? 0 : 3;
+      if (!(point == ABORT_PLAYING && g == 0)) stale_plan.push_back(entry);
+    end
+
+    since = cycle;
+    case (point)
+      ABORT_PLAYING: begin
+        while (!(in_shot && current.desc.tag.shot_id == first && beat_index >= 6))
+          @(negedge clk);
+      end
+      ABORT_READOUT: begin
+        while (!(meas_bus.meas && meas_bus.tag.shot_id == first)) @(negedge clk);
+        repeat (2) @(negedge clk);
+      end
+      default: begin
+        while (!(start_q.size() == 2 && cycle - since >= 30)) @(negedge clk);
+      end
+    endcase
+    abort_request = 1'b1;
+    while (flushes == count && cycle < since + 100000) @(negedge clk);
+    if (flushes == count) fail("no flush after the abort");
+
+    // two shots after the flush
+    held.delete();
+    flush_shot(mode, 12, seed + 3, 0, held);
+    flush_shot(mode, 10, seed + 4, 0, held);
+    wait_drained(200000);
+  endtask
+
+  task automatic run_flush();
+    /*verilator no_inline_task*/
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int point = 0; point < 3; point++) begin
+        flush_round(MODE_RB1, abort_point_e'(point), 500 + 20 * (2 * point + pass));
+        flush_round(MODE_RB2, abort_point_e'(point), 510 + 20 * (2 * point + pass));
+      end
+    end
+    repeat (20) @(negedge clk);
+    $display("%0d flushes, Cliffords of dropped shots: %0d dropped at a lane's head, %0d at a %s",
+             flushes, lane_drops, pair_drops, $sformatf(
+             "pair's head, %0d in the flush cycle (%0d of the kept shot taken)", flush_drops,
+             flush_takes));
+    if (lane_drops == 0 || pair_drops == 0)
+      fail("no Clifford of a dropped shot reached a buffer head");
+    if (flush_drops == 0 || flush_takes == 0)
+      fail("no Clifford of the kept shot and of a dropped one arrived in a flush cycle");
+    for (int c = 0; c < NCHAN; c++)
+      if (credits[c] != IN_DEPTH)
+        fail($sformatf("channel %0d holds %0d credits at the end, expected %0d", c, credits[c],
+                       IN_DEPTH));
+  endtask
+
+  // HOLDOFF AFTER 2^32 IDLE CYCLES
+  // With REP_DELAY at its largest, a shot may start only once the holdoff count saturates.
+  // The count is set 40 cycles short of saturation, which stands for an engine idle since an
+  // end event 2^32 - 44 cycles earlier, because the count runs three ahead of the cycles
+  // since the event. The fully queued shot must then start exactly when the delay has
+  // elapsed, and the count must stay saturated while the shot plays.
+  localparam int unsigned SATURATE_SHORT = 40;
+
+  task automatic run_holdoff_saturation();
+    /*verilator no_inline_task*/
+    longint deposit;
+    longint first_beat;
+    int beats;
+    int none[$];
+    cfg.rep_delay = '1;
+    flush_shot(MODE_RB1, 12, 900, 0, none);
+    repeat (300) @(negedge clk);
+    if (start_q.size() != 1 || tvalid) fail("the shot was not waiting for the holdoff");
+
+    deposit = cycle;
+    force u_dut.u_holdoff.count = '1 - REP_W'(SATURATE_SHORT);
+    @(negedge clk);
+    release u_dut.u_holdoff.count;
+    while (!(tvalid && tuser) && cycle < deposit + 1000) @(negedge clk);
+    first_beat = cycle;
+    $display("first beat %0d cycles after the holdoff count was set", first_beat - deposit);
+    if (first_beat != deposit + 4 + SATURATE_SHORT)
+      fail($sformatf("first beat %0d cycles after the count was set, expected %0d",
+                     first_beat - deposit, 4 + SATURATE_SHORT));
+
+    beats = 0;
+    do begin
+      if (u_dut.u_holdoff.count != '1 || !u_dut.u_holdoff.elapsed)
+        fail($sformatf("holdoff count 0x%0h, elapsed %0b while the shot plays",
+                       u_dut.u_holdoff.count, u_dut.u_holdoff.elapsed));
+      beats++;
+      @(negedge clk);
+    end while (!(tvalid && tlast) && beats < 1000);
+    $display("holdoff count saturated through %0d cycles of the shot", beats);
+    wait_drained(20000);
+  endtask
+
+  initial begin
+    string test;
+    if (!$value$plusargs("TEST=%s", test)) test = "late_op";
+    cfg = '0;
+    cfg.dur_x90 = DUR_W'(DUR_X90);
+    cfg.dur_x180 = DUR_W'(DUR_X180);
+    cfg.dur_cz = DUR_W'(DUR_CZ);
+    cfg.rep_delay = REP_W'(REP_DELAY);
+    cfg.settle = SETTLE_W'(REP_DELAY);
+    shot_bus.valid = 1'b0;
+    shot_bus.shot = '0;
+    cliff_bus.valid = '0;
+    cliff_bus.data = '0;
+    pair_bus.valid = '0;
+    pair_bus.data = '0;
+    tready = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test)
+      "late_op": run_late_op();
+      "flush": run_flush();
+      "holdoff_saturation": run_holdoff_saturation();
+      default: fail({"unknown test ", test});
+    endcase
 
     repeat (4) @(negedge clk);
     $display(
         "%0d shots, %0d beats checked, %0d late ops (%0d MEAS, %0d CZ), %0d starved lane beats",
         shot_count, beats_checked, late_want, meas_late, cz_late, starved_beats);
-    $display("%0d shots started on the pair rule with a lane below its start level", held_starts);
     if (status_bus.late_ops != 32'(late_want)) fail("LATE_OPS differs at the end");
+    if (beats_checked == 0) fail("no beat checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
+  end
+
+  // SEQUENCER SIDE OF THE ABORT
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_bus.abort <= 1'b0;
+      flush_bus.flush <= 1'b0;
+      flush_bus.keep_valid <= 1'b0;
+      flush_bus.keep_id <= '0;
+      kept_valid <= 1'b0;
+      kept_id <= '0;
+    end else begin
+      flush_bus.abort <= abort_request;
+      abort_request = 1'b0;
+      flush_bus.flush <= flush_bus.abort && !shot_bus.idle;
+      flush_bus.keep_valid <= kept_valid;
+      flush_bus.keep_id <= kept_id;
+      if (shot_bus.started) begin
+        kept_valid <= 1'b1;
+        kept_id <= shot_bus.started_id;
+      end else if (meas_bus.meas) begin
+        kept_valid <= 1'b0;
+      end
+    end
+  end
+
+  // DROPPED CLIFFORDS
+  for (genvar l = 0; l < NQ; l++) begin : g_lane_drop
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_lane[l].u_expand.drop_head) lane_drops++;
+      if (rst_n && flush_bus.flush && cliff_bus.valid[l]) begin
+        if (u_dut.g_lane[l].u_expand.u_inbuf.keep_incoming) flush_takes++;
+        else flush_drops++;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NPAIR; p++) begin : g_pair_drop
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_pair[p].g_used.u_pair.drop_head) pair_drops++;
+      if (rst_n && flush_bus.flush && pair_bus.valid[p]) begin
+        if (u_dut.g_pair[p].g_used.u_pair.u_inbuf.keep_incoming) flush_takes++;
+        else flush_drops++;
+      end
+    end
   end
 
 endmodule

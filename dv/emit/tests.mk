@@ -1,6 +1,6 @@
 EMIT_ARGS := -f rtl/jrb_emit.f rtl/chk/jrb_emit_chk.sv -f dv/model/model.f dv/emit/tb_emit.sv
 
-EMIT_TESTS := emit_late_op
+EMIT_TESTS := emit_late_op emit_flush emit_holdoff_saturation
 
 TESTS += $(EMIT_TESTS)
 $(foreach t,$(EMIT_TESTS),$(eval $(t)_TOP := tb_emit))

@@ -662,6 +662,9 @@ task automatic run_test(input string name);
     "top_meet_abort_unwinding": test_meet_abort_unwinding();
     "top_meet_counter_lag": test_meet_counter_lag();
     "top_meet_abort_first_beat": test_meet_abort_first_beat();
+    "top_meet_push_retire": test_meet_push_retire();
+    "top_meet_refill_limits": test_meet_refill_limits();
+    "top_meet_adc_lag": test_meet_adc_lag();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
 endtask

@@ -672,6 +672,7 @@ module tb;
   `include "jrb_tb_tests_plan.svh"
   `include "jrb_tb_tests_cov.svh"
   `include "jrb_tb_tests_meet.svh"
+  `include "jrb_tb_tests_meet_timing.svh"
 
   // MAIN
   initial begin

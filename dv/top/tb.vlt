@@ -13,3 +13,8 @@ lint_off -rule IMPURE -file "*dv/*"
 // Locals of out-of-line tasks become C++ locals, and Verilator renames those that are C++
 // keywords (register).
 lint_off -rule SYMRSVDWORD -file "*dv/*"
+
+// The emitter testbench forces the holdoff count of its emitter to reach saturation. A force
+// of a variable that an always_ff block writes counts here as a second, blocking driver.
+lint_off -rule BLKANDNBLK -file "*rtl/jrb_emit_holdoff.sv"
+lint_off -rule MULTIDRIVEN -file "*rtl/jrb_emit_holdoff.sv"

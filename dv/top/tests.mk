@@ -57,7 +57,8 @@ $(foreach t,$(PLAN_TESTS),$(eval $(t)_ARGS = $$(TOP_ARGS) +TEST=$(t) +WATCHDOG=2
 # requests aimed at each other on one address or resource, and the exact access latencies
 MEET_TESTS := top_meet_latency top_meet_weights top_meet_push_read top_meet_window \
   top_meet_reset_weights top_meet_regs top_meet_idle_edge top_meet_status \
-  top_meet_busy_lag top_meet_abort_unwinding top_meet_counter_lag top_meet_abort_first_beat
+  top_meet_busy_lag top_meet_abort_unwinding top_meet_counter_lag top_meet_abort_first_beat \
+  top_meet_push_retire top_meet_refill_limits top_meet_adc_lag
 TESTS += $(MEET_TESTS)
 $(foreach t,$(MEET_TESTS),$(eval $(t)_TOP := tb))
 $(foreach t,$(MEET_TESTS),$(eval $(t)_DUT := jrb_top))
