@@ -364,8 +364,10 @@ STALLS and WINDOW_MAX in the cycle after the write's last handshake.
 Register access timing
 ----------------------
 
-AWREADY and WREADY are high while no write response is waiting. The two may
-come in either order or together. A write takes effect at the end of the cycle
+AWREADY is high while no write response is waiting and no write address is
+held without its data, and WREADY is high while no write response is waiting
+and no write data is held without its address. The two may come in either
+order or together. A write takes effect at the end of the cycle
 in which the later of its two handshakes happens, and BVALID rises in the next
 cycle. ARREADY is high while no read response is waiting. A read returns the
 registers as they stand at the start of the cycle of its AR handshake, and

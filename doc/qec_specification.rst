@@ -95,7 +95,8 @@ previous outcomes of that type in the same stream. The previous outcomes are
 zero at FIRST. When the type is marked random in CONFIG (sampled when the
 FIRST beat is accepted), its first valid beat in the stream gives no layer and
 only becomes the previous outcomes. The next layer of that type is then the
-stream's first layer of the type, and it is marked *first*.
+stream's first layer of the type, and it is marked *first*. The layers of a
+type whose first round is deterministic are never marked *first*.
 
 A FINAL beat that also has PERFECT carries syndromes computed from data-qubit
 measurements. Its layers are marked *perfect* and have no measurement error.
@@ -217,11 +218,22 @@ the correction rows of the layers it passes are in the correction queue.
 Flow control
 ------------
 
-The syndrome TREADY is low while either ring is full, or while the front end
-cannot pass a record on. A correction queue (16 rows a type) that is full stops
-its decoder's commit, and a stopped decoder fills its ring. A stalled
-``m_axis_op`` stops the forward pointer, and a stalled ``m_axis_meas`` fills
-the outcome queue. No queue ever drops data for lack of room.
+Every stream input is ready out of reset and outside the clear cycle, except
+as follows. The syndrome TREADY is low while either decoder cannot take a
+record, which is while its ring is full. The op TREADY is low while the op
+queue is full, whatever the op, so a bad op is refused like any other until
+there is room. The raw outcome TREADY is low while the outcome queue is full.
+
+A correction queue (16 rows a type) that is full stops its decoder's commit,
+and a stopped decoder fills its ring. A stalled ``m_axis_op`` stops the forward
+pointer, and a stalled ``m_axis_meas`` fills the outcome queue. No queue ever
+drops data for lack of room.
+
+The levels in OPQ_LEVEL, FLIPQ_LEVEL and OUTQ_LEVEL count the entries held. An
+op in the intake stage and a beat presented on an output may or may not be
+counted, so a level is exact only when it reads 0 with the block idle. A
+decoder is busy (STATUS) from the start of a window's load to the push of its
+last row.
 
 Window time
 -----------
@@ -293,7 +305,20 @@ The worst-case window time is then 2 + (2 + 1 + 2) + (D-1)*(3N + 1 + 2) +
      - 2,331
 
 At D = 5 the bound is under budget, so the stream never stalls at the stated
-rate. At D = 7 it is not, and the D = 7 target is stated only at p = 1%.
+rate while the correction queues drain (see the rules on the op stream under
+Pauli frame unit). At D = 7 it is not, and the D = 7 target is stated only at
+p = 1%.
+
+The same bound does not give the latency target at D = 5 (at most 1,665 cycles
+from the FINAL beat to the last corrected outcome of the measures stamped T+1).
+A normal window may start one round before the FINAL beat, with at least 1,141
+of its 1,474 cycles left when the beat arrives. The last window then has D+1
+rows (N = 72) and a bound of 2 + 5 + 4*219 + 4 + 6 + 1 = 894 cycles, and the D*D
+measures are executed, paired and presented one a cycle after both frontiers
+pass T+1. The derived bound for any input is therefore about 2,100 cycles. When
+the last window is the only one left at the FINAL beat, the bound is 1,474 plus
+the frame's work. The latency is measured with both outputs always ready and
+every raw outcome of the final measures accepted before the FINAL beat.
 
 The patterns that come nearest the bound have the largest clusters and the
 longest trees: every vertex of the window a defect (one cluster of N vertices),
@@ -310,8 +335,12 @@ reset and after a clear.
 Ops enter a queue of 64 entries in arrival order. An op with an unknown opcode,
 or a two-qubit op whose two qubits are equal, is dropped at the input and
 counted (ERR_BAD_OP). Every other op gets an effective stamp. When its stamp is
-before the effective stamp of the previous queued op since reset or clear, it
-takes that stamp and is counted (ERR_STAMP). An op whose effective stamp is
+before the effective stamp of the previous queued op since reset or clear, and
+that effective stamp is not before the round counter's next round, the op takes
+that stamp and is counted (ERR_STAMP). A previous stamp that the rounds have
+passed no longer binds, so that a stamp left behind during a long pause in the
+op stream cannot read as a far future round after the counter has moved on by
+half its range. An op whose effective stamp is
 before the round counter's next round, as it stands at the start of the op's
 handshake cycle, is late and is counted (ERR_LATE). An op and the beat of its
 own round accepted in one cycle therefore make the op on time.
@@ -326,12 +355,15 @@ freed when both have passed it.
 - The frame pointer executes each op on the frame once the forward pointer has
   passed it, that is, once the op has been presented on ``m_axis_op`` or, for a
   Pauli, skipped. A Z rotation is executed first, as above. An op with effective
-  stamp r that is not late waits until both frontiers have reached r and
-  neither correction queue holds a row of a round before r. A late op does not
-  wait for either.
-- A correction row of round l is applied when the op at the frame pointer has
-  an effective stamp after l, or when the frame pointer has no op to execute.
-  The X decoder's rows flip Z bits and the Z decoder's rows flip X bits.
+  stamp r that is not late waits until both frontiers have reached r (r is not
+  after the frontier) and neither correction queue holds a row of a round before
+  r. A late op waits for neither, and its order against rows of rounds before r
+  is free.
+- A correction row of round l is applied when the oldest op that the frame
+  pointer has not executed has an effective stamp after l, or when every op
+  accepted so far has been executed. That oldest op counts whether or not the
+  forward pointer has passed it. The X decoder's rows flip Z bits and the Z
+  decoder's rows flip X bits.
 
 An op stamped r therefore sits after round r-1 and before round r. It is
 executed after every correction of a round before r and before any correction
@@ -389,9 +421,24 @@ layer reach their outcomes.
      - yes
 
 The inserted X op carries the rotation's effective stamp, qubit a, zero in
-every other field, and TUSER's inserted bit. A late op is forwarded with TUSER's
-late bit. Syndrome extraction circuits must not pass through this unit, because
-their ops would wait on corrections that need later rounds.
+every other field, and TUSER's inserted bit alone. A late op is forwarded with
+TUSER's late bit.
+
+Rounds given to the unit must stay within 2^31 of each other, so that serial
+order is defined. The frame order also puts three rules on the op stream, and
+the block can stall without them until a clear.
+
+- Syndrome extraction circuits must not pass through this unit, because their
+  ops would wait on corrections that need later rounds.
+- The final data measures of a stream must be able to reach ``m_axis_op``
+  before the stream's FINAL beat. No Z rotation stamped after the frontier may
+  precede them, and the ops waiting ahead of them must leave room for all D*D
+  of them in the op queue and the flip queue.
+- While an op waits on the frontiers, both types must keep getting layers.
+  Rows of the type that moves on wait behind the op, and once 16 rows and a
+  full ring of that type are held, the syndrome stream stalls. A type that has
+  a layer in every round of a stream, apart from the reference round and the
+  final beat, never causes this.
 
 Measurement pairing
 -------------------
@@ -411,22 +458,26 @@ pointer at a measure, and ``s_axis_meas`` TREADY is low only while the outcome
 queue is full.
 
 A raw outcome that arrives when every reserved slot already has its outcome
-is dropped and counted (ERR_UNPAIRED). An outcome accepted in the cycle that a
-slot is reserved pairs with that slot.
+is dropped and counted (ERR_UNPAIRED). A slot reserved in the cycle an outcome
+is accepted counts as reserved for that outcome, and outcomes still pair with
+slots in order.
 
 Clear and reset
 ---------------
 
 A clear (CTRL.CLEAR) takes one cycle, the clear cycle, which is the cycle after
-the write's last handshake. In the clear cycle no stream input is ready. At its
-end the open stream is dropped, both rings, windows, carried flips and
+the write's last handshake. In the clear cycle no stream input is ready and no
+new beat is presented on either output. At its end the open stream is dropped,
+every record, row or op still in flight inside the block is dropped, both rings, windows, carried flips and
 correction queues are emptied, both frontiers move to the round counter's next
 round, the op queue and both pointers, the previous stamp, the flip queue and
 the outcome queue are emptied, the sequence number returns to 0, and the frame
 is zeroed. The round counter, the registers, the error bits and the counters
 are left alone. A beat already presented on ``m_axis_op`` or ``m_axis_meas``
 stays presented until it is taken, as AXI4-Stream requires, and nothing queued
-behind it survives.
+behind it survives. A stream that closed before the clear counts as done for
+STREAM_DONE when the frontiers move, and the open stream that the clear drops
+never does.
 
 A clear does not stop outcomes already in flight from the readout. At the end
 of the clear cycle, the number of reserved slots whose outcomes have not

@@ -120,14 +120,15 @@ module jrb_qec_frame_opq
   end
 
   // CLASS AND EFFECTIVE STAMP
-  // The op's own lateness is found at the handshake, which keeps a single compare in the
-  // stamp chain here.
+  // The op's own lateness is found at the handshake. A previous stamp that the rounds have
+  // passed no longer binds, so a reordered op is never late.
   always_comb begin
     in_class = qec_op_class(in_op.code);
     in_bad = (in_class == OPCLASS_BAD) ||
         ((in_class == OPCLASS_CLIFFORD2) && (in_op.qubit_a == in_op.qubit_b));
-    in_reordered = prev_valid && round_before(in_op.stamp, prev_stamp);
-    in_late = in_reordered ? round_before(prev_stamp, in_round) : in_late_own;
+    in_reordered = prev_valid && !round_before(prev_stamp, in_round) &&
+        round_before(in_op.stamp, prev_stamp);
+    in_late = !in_reordered && in_late_own;
     write = in_valid && !in_bad && !clear;
 
     wdata = '{op: in_op, late: in_late, opclass: in_class};

@@ -483,11 +483,11 @@ module tb_qec_frame;
     frontier_x = 115;
     frontier_z = 115;
     settle(2);
+    // The rounds have passed the previous stamp 112, so it no longer binds.
     op_todo.push_back(make_op(OPC_SX, 16, 0, 108));
-    op_want.push_back({2'b10, make_op(OPC_SX, 16, 0, 112)});
+    op_want.push_back({2'b10, make_op(OPC_SX, 16, 0, 108)});
     op_todo.push_back(make_op(OPC_S, 17, 0, 32'hFFFF_FF00));
-    op_want.push_back({2'b10, make_op(OPC_S, 17, 0, 112)});
-    want_stamp += 2;
+    op_want.push_back({2'b10, make_op(OPC_S, 17, 0, 32'hFFFF_FF00)});
     want_late += 2;
     wait_inputs_taken();
     settle();

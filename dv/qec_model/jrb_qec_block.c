@@ -634,8 +634,9 @@ void qm_op(qm_block *b, uint64_t op)
     return;
   }
 
-  /* effective stamp, then the late rule */
-  if (b->have_prev_stamp && round_before(stamp, b->prev_stamp)) {
+  /* effective stamp, then the late rule; a previous stamp the rounds have passed no longer binds */
+  if (b->have_prev_stamp && !round_before(b->prev_stamp, b->round_next) &&
+      round_before(stamp, b->prev_stamp)) {
     stamp = b->prev_stamp;
     sat_add(&b->err[ERR_STAMP], 1);
   }

@@ -46,6 +46,7 @@ module jrb_qec_frame_chk
     input logic [ROUND_W-1:0] write_stamp,
     input logic               prev_valid,
     input logic [ROUND_W-1:0] prev_stamp,
+    input logic [ROUND_W-1:0] write_round,
     input logic               intake_busy,
 
     // POINTERS
@@ -129,7 +130,11 @@ module jrb_qec_frame_chk
   a_frm_underflow :
   assert property (frm_advance |-> frm_valid);
   a_stamp_order :
-  assert property (write && prev_valid |-> !round_before(write_stamp, prev_stamp));
+  assert property (write && prev_valid && !round_before(
+      prev_stamp, write_round
+  ) |-> !round_before(
+      write_stamp, prev_stamp
+  ));
 
   // FORWARD ORDER
   // A measure is presented only with room, and reserves in its first cycle on the port.
