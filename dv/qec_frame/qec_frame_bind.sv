@@ -33,6 +33,7 @@ bind jrb_qec_frame jrb_qec_frame_chk u_frame_chk (
     .write_stamp (u_opq.wdata.op.stamp),
     .prev_valid  (u_opq.prev_valid),
     .prev_stamp  (u_opq.prev_stamp),
+    .write_round (u_opq.in_round),
     .intake_busy (intake_busy),
     .fwd_valid   (fwd_valid),
     .fwd_class   (fwd_class),
