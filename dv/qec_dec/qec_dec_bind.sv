@@ -1,0 +1,36 @@
+// Checker binding for the decoder testbench.
+bind jrb_qec_dec jrb_qec_dec_chk #(
+    .D(D)
+) u_dec_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .clear           (clear),
+    .round_next      (round_next),
+    .layer_valid     (layer.valid),
+    .layer_ready     (layer.ready),
+    .layer_round     (layer.round),
+    .layer_layer     (layer.layer),
+    .layer_defects   (layer.defects),
+    .layer_first     (layer.first),
+    .layer_perfect   (layer.perfect),
+    .layer_close_prev(layer.close_prev),
+    .layer_close     (layer.close),
+    .corr_valid      (corr.valid),
+    .corr_ready      (corr.ready),
+    .corr_round      (corr.round),
+    .corr_bits       (corr.bits),
+    .frontier        (corr.frontier),
+    .graph_start     (graph_bus.start),
+    .graph_busy      (graph_bus.busy),
+    .graph_done      (graph_bus.done),
+    .graph_rows      (graph_bus.rows),
+    .ring_count      (ring_count),
+    .corrq_count     (corrq_count),
+    .push            (push_valid_q),
+    .push_round      (push_round_q),
+    .window_done     (stat.window_done),
+    .launch          (launch),
+    .launch_last     (plan_last),
+    .deferred_top    (ring_mark[W-1] && ring_deferred[W-1]),
+    .busy            (stat.busy)
+);
