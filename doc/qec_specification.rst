@@ -259,26 +259,33 @@ the tree and activities at most N steps after the root's parity, so a pass
 reaches its fixed point within 3N steps, and one more step shows that nothing
 changes. The first pass has no full edge, so it settles within 2 steps.
 
-The RTL adds these cycles (measured by the graph's unit bench):
+The RTL adds these cycles (measured by the graph's and the decoder's unit
+benches):
 
 .. list-table::
    :header-rows: 1
 
    * - item
      - cycles
-   * - window load, from the ring to the graph's first step
+   * - window choice to the graph's start
+     - 1
+   * - start to the first step
+     - 2
+   * - first pass, which settles at once because the load sets parity and
+       activity to the defect
      - 2
    * - stability detection after the first unchanged step
-     - 2
+     - 1
    * - growth, per pass that is not the last
      - 1
+   * - done after the last detection, then the commit pipeline
+     - 1 + 2
    * - commit, per row pushed, queue ready
      - 1
-   * - window end, after the last row
-     - 1
 
-The worst-case window time is then 2 + (2 + 1 + 2) + (D-1)*(3N + 1 + 2) +
-(D-1) + R + 1, with R the committed rows, at most W.
+From the graph's start to its done this gives at most 4 + (D-1)*(3N + 3)
+cycles, and the worst-case window time from the choice to the push of the last
+row is 1 + 4 + (D-1)*(3N + 3) + 2 + R, with R the committed rows, at most W.
 
 .. list-table::
    :header-rows: 1
@@ -291,17 +298,17 @@ The worst-case window time is then 2 + (2 + 1 + 2) + (D-1)*(3N + 1 + 2) +
    * - 3
      - 24
      - 3
-     - 166
+     - 163
      - 999
    * - 5
      - 120
      - 5
-     - 1,474
+     - 1,469
      - 1,665
    * - 7
      - 336
      - 7
-     - 6,094
+     - 6,087
      - 2,331
 
 At D = 5 the bound is under budget, so the stream never stalls at the stated
@@ -311,12 +318,12 @@ p = 1%.
 
 The same bound does not give the latency target at D = 5 (at most 1,665 cycles
 from the FINAL beat to the last corrected outcome of the measures stamped T+1).
-A normal window may start one round before the FINAL beat, with at least 1,141
-of its 1,474 cycles left when the beat arrives. The last window then has D+1
-rows (N = 72) and a bound of 2 + 5 + 4*219 + 4 + 6 + 1 = 894 cycles, and the D*D
+A normal window may start one round before the FINAL beat, with up to 1,136 of
+its 1,469 cycles left when the beat arrives. The last window then has D+1 rows
+(N = 72) and a bound of 1 + 4 + 4*219 + 2 + 6 = 889 cycles, and the D*D
 measures are executed, paired and presented one a cycle after both frontiers
 pass T+1. The derived bound for any input is therefore about 2,100 cycles. When
-the last window is the only one left at the FINAL beat, the bound is 1,474 plus
+the last window is the only one left at the FINAL beat, the bound is 1,469 plus
 the frame's work. The latency is measured with both outputs always ready and
 every raw outcome of the final measures accepted before the FINAL beat.
 
