@@ -393,7 +393,8 @@ Requests that meet
    * - a register read of the frame and an op or correction that changes it
      - the read shows the frame before the change
    * - a register read of a counter or level and the event that changes it
-     - the read shows the value before the event
+     - the read shows the value before the event. An error's event is the
+       cycle in which the specification's Errors section counts it.
    * - a CLEAR and a transfer on any stream input
      - no stream input is ready in the clear cycle, so no transfer happens
    * - a CLEAR and a handshake on ``m_axis_op`` or ``m_axis_meas``

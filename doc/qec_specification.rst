@@ -531,9 +531,12 @@ Errors
      - dropped
 
 Each error sets its sticky bit in ERR and increments its 32-bit saturating
-counter, once for each case. One op may be both late and out of order, and a
-beat with PERFECT and neither FINAL nor an open stream counts both
-ERR_NO_STREAM and ERR_PERFECT.
+counter, once for each case. A beat with PERFECT and neither FINAL nor an open
+stream counts both ERR_NO_STREAM and ERR_PERFECT. An op that takes the previous
+stamp is never late, because that stamp is not before the next round.
+ERR_BAD_OP, ERR_LATE and ERR_STAMP are counted two cycles after the op's
+handshake, and the other errors and DISCARDS in the cycle of the handshake that
+carries the case.
 
 Targets
 -------

@@ -58,8 +58,6 @@ module jrb_qec_meas
   logic                   drop_discard;
   logic                   take;
   logic                   unpaired;
-  logic                   err_unpaired_q;
-  logic                   discard_q;
   logic                   unused_raw_bits;
 
   // PAIRING
@@ -139,18 +137,9 @@ module jrb_qec_meas
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_unpaired_q <= 1'b0;
-      discard_q <= 1'b0;
-    end else begin
-      err_unpaired_q <= unpaired;
-      discard_q <= drop_discard;
-    end
-  end
-
-  assign ctl.err_unpaired = err_unpaired_q;
-  assign ctl.discard = discard_q;
+  // Both cases are counted in the handshake cycle, as the stream errors of the front end are.
+  assign ctl.err_unpaired = unpaired;
+  assign ctl.discard = drop_discard;
 
   // PAIRING
   always_comb begin
