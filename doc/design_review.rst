@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by readers who had no part in it.
 They worked concrete cases through the plan and reported the faults they could
 show. The first table holds those findings, the second the cases of a later
-reading of the plan, and the third the review of two later changes. Each row
-gives the fix and the test or run that covers it.
+reading of the plan, and the third the review of two later changes. The last
+two tables hold the review of the syndrome decoder block's plan and of its
+specification. Each row gives the fix and the test or run that covers it.
 
 Findings on the architecture
 ----------------------------
@@ -235,3 +236,142 @@ stalled result stream through it.
        job reach the case), ``top_plan_assign_third`` (a third job with
        eight groups held at fetch), the sequencer's and the statistics'
        checkers
+
+Syndrome decoder block
+----------------------
+
+The plan of ``jrb_qec`` was read before design work by a reviewer who had no
+part in it, hunting faults in ordinary operation, at limits and errors, and
+against the budgets. Rows Q1 to Q5 are the faults found. Each test named runs
+at D = 3 and D = 5 (suffixes ``_d3`` and ``_d5``) unless a suffix is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - Q1
+     - A Z memory at D = 5 from round 100 to a FINAL PERFECT beat at round 115
+       that carries only the Z type leaves the X frontier at 115, so the data
+       measures stamped 116 wait for the next stream's first X window.
+     - high
+     - The front end reports every round that gives a type no layer, the
+       frontier passes such rounds once every earlier layer is committed, and
+       a stream's end puts an end mark on its type's last layer.
+     - ``qec_q1_one_type`` (a Z and an X memory, each closed by a one-type
+       PERFECT beat, alone and back to back, final outcomes within the latency
+       target)
+   * - Q2
+     - At D = 7 the 49 data measures are forwarded before their outcomes make
+       the PERFECT beat, and an outcome queue of 32 stalls the readout at the
+       33rd outcome (deadlock) or loses 17 outcomes.
+     - medium
+     - The flip and outcome queues hold 64 entries, as many as the op queue.
+     - ``qec_q2_pending_d7`` (PERFECT beat sent only after all 49 outcomes
+       were accepted), ``qec_q2_pending`` (64 measures pending)
+   * - Q3
+     - At p = 1% a correct decode sometimes leaves a logical residual, so the
+       corrected data outcomes differ from the intended circuit on correct RTL.
+     - medium
+     - The plant applies the committed corrections to its true errors,
+       requires equality where the residual is a stabilizer and counts a
+       logical failure otherwise.
+     - ``qec_q3_noisy``, ``qec_zmem_p1``; directed correctable cases in
+       ``qec_zmem_p0`` and ``qec_frame_ops`` keep the plain equality
+   * - Q4
+     - A measure of q40 is forwarded, a clear follows and a measure of q41 is
+       forwarded. The late outcome of q40 pairs with the flip of q41.
+     - high
+     - At a clear the reserved slots without outcomes load a discard counter,
+       and that many outcomes are dropped first and counted apart.
+     - ``qec_clear_traffic``, ``qec_meas_smoke``
+   * - Q5
+     - A late measure stamped 38 behind a waiting measure stamped 41 executes
+       at once, so its flip enters the queue first and the outcomes swap.
+     - medium
+     - Both pointers take ops in arrival order, slots are reserved at forward
+       time and filled by the frame pointer, and a stamp below its
+       predecessor's takes that stamp.
+     - ``qec_q5_order``
+
+Review of the decoder block's specification
+--------------------------------------------
+
+The specification was then read by another reviewer who had no part in it and
+saw only the requirements and the two documents. Rows S1 to S8 are the faults
+that reviewer could show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - A T stamped after the frontier, queued ahead of the final data
+       measures, holds the forward pointer until the frontier passes it, which
+       needs the PERFECT beat that those measures' outcomes make (deadlock).
+       Forty waiting ops ahead of them do the same through the op queue.
+     - high
+     - The specification states the rule on the op stream: no such rotation
+       and room for all D*D final measures ahead of the FINAL beat.
+     - none, the rule binds the op source. Without it the block stalls until a
+       clear, which ``qec_clear_traffic`` exercises.
+   * - S2
+     - An op waits on the frontier of a type that gets a layer only every few
+       rounds. Rows of the other type pile up behind the op, its queue and
+       ring fill, and the syndrome stream stalls before the slow type can
+       commit.
+     - high
+     - The specification states the rule: while ops wait, both types keep
+       getting layers, as every memory experiment gives.
+     - none, the rule binds the syndrome source. Every top-level test keeps
+       it.
+   * - S3
+     - The latency target of 1,665 cycles at D = 5 does not follow from the
+       window bound when a normal window is still running at the FINAL beat.
+     - high
+     - The specification derives about 2,100 cycles for any input and keeps
+       the target. The miss is in the README's known issues.
+     - ``qec_latency_d5``, ``qec_q1_one_type`` measure the latency
+   * - S4
+     - With ops idle for 2^31 rounds, an op's stamp reads as before the stale
+       previous stamp, takes it and waits 2^31 rounds.
+     - high
+     - A previous stamp that the rounds have passed no longer binds.
+     - ``qec_frame_smoke`` (passed previous stamp, serial wrap),
+       ``qec_err_stamp``
+   * - S5
+     - "The frame pointer has no op to execute" could ignore an op not yet
+       passed by the forward pointer, and a row would then be applied ahead
+       of an op stamped before it.
+     - medium
+     - The oldest op not yet executed counts whether or not it was forwarded.
+     - ``qec_frame_smoke``, ``qec_frame_ops``, ``qec_backpressure``
+   * - S6
+     - A late op and a queued row of an earlier round meet at the frame
+       pointer, and the specification gave no order.
+     - medium
+     - The order is stated to be free, and the frame is not exact for a late
+       op.
+     - ``qec_err_late``, ``qec_q5_order`` (qubits that no correction touches)
+   * - S7
+     - "An outcome in the cycle a slot is reserved pairs with that slot"
+       contradicts in-order pairing when an older slot waits.
+     - medium
+     - The slot counts as reserved for the outcome, and outcomes pair in
+       order.
+     - ``qec_meet_raw_first``
+   * - S8
+     - AWREADY stays high after an address without its data, so a second
+       address would be taken.
+     - medium
+     - AWREADY and WREADY also wait for a held half of a write.
+     - ``qec_regs``
