@@ -2,6 +2,8 @@
 
 SIM_TEST = tools/run_sim.sh
 ELAB = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
+# A parameter of the top module, added after $(ELAB): $(call TOP_PARAM,NAME,VALUE)
+TOP_PARAM = -G $(1)=$(2)
 SYNTH = gatesyn tools/synth.tcl
 
 # Gate-level simulation: the cell models are library files, never tops.
