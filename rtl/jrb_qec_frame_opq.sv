@@ -182,24 +182,37 @@ module jrb_qec_frame_opq
     end
   end
 
-  assign fwd_valid   = fwd_ptr != wr_ptr;
-  assign frm_valid   = frm_ptr != wr_ptr;
-  assign frm_at_fwd  = frm_ptr == fwd_ptr;
+  assign fwd_valid  = fwd_ptr != wr_ptr;
+  assign frm_valid  = frm_ptr != wr_ptr;
+  assign frm_at_fwd = frm_ptr == fwd_ptr;
 
   // HEAD PREFETCH
   // Each head register holds the entry at its pointer. The entry after it is read from the
   // registered pointer in parallel with the advance decision, and an entry written in the
   // same cycle is taken from the write data.
+  body_t  fwd_body;
+  body_t  frm_body;
+  entry_t fwd_stored;
+  entry_t frm_stored;
+
   assign fwd_ptr_inc = fwd_ptr + PTR_W'(1);
   assign frm_ptr_inc = frm_ptr + PTR_W'(1);
-  function automatic entry_t stored(input logic [IDX_W-1:0] index);
-    body_t body;
-    body = mem_body[index];
-    return '{op: {body.fields, mem_stamp[index]}, late: body.late, opclass: body.opclass};
-  endfunction
 
-  assign fwd_pick = (fwd_ptr_inc == wr_ptr) ? wdata : stored(fwd_ptr_inc[IDX_W-1:0]);
-  assign frm_pick = (frm_ptr_inc == wr_ptr) ? wdata : stored(frm_ptr_inc[IDX_W-1:0]);
+  assign fwd_body = mem_body[fwd_ptr_inc[IDX_W-1:0]];
+  assign frm_body = mem_body[frm_ptr_inc[IDX_W-1:0]];
+  assign fwd_stored = '{
+          op: {fwd_body.fields, mem_stamp[fwd_ptr_inc[IDX_W-1:0]]},
+          late: fwd_body.late,
+          opclass: fwd_body.opclass
+      };
+  assign frm_stored = '{
+          op: {frm_body.fields, mem_stamp[frm_ptr_inc[IDX_W-1:0]]},
+          late: frm_body.late,
+          opclass: frm_body.opclass
+      };
+
+  assign fwd_pick = (fwd_ptr_inc == wr_ptr) ? wdata : fwd_stored;
+  assign frm_pick = (frm_ptr_inc == wr_ptr) ? wdata : frm_stored;
 
   function automatic logic [NQ-1:0] one_hot(input logic [QUBIT_W-1:0] qubit);
     return NQ'(1) << qubit;
