@@ -18,17 +18,36 @@ KNOWN_FAIL :=
 
 all: lint test elab
 
+# the syndrome decoder block: distances linted and elaborated, and its checkers
+QEC_D := 3 5 7
+QEC_CHK := $(sort $(wildcard rtl/chk/jrb_qec_*_chk.sv)) rtl/chk/jrb_qec_bind.sv
+RB_CHK := $(filter-out rtl/chk/jrb_qec_%,$(wildcard rtl/chk/*.sv))
+
 lint:
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint $$b"; \
-	  waivers=rtl/lint.vlt; [ $$b = jrb_top ] || waivers="$$waivers rtl/lint_unit.vlt"; \
+	  case $$b in \
+	    jrb_top) waivers=rtl/lint.vlt ;; \
+	    jrb_qec) waivers="rtl/lint.vlt rtl/lint_qec.vlt" ;; \
+	    *) waivers="rtl/lint.vlt rtl/lint_unit.vlt" ;; \
+	  esac; \
 	  verilator --lint-only -Wall --timing $$waivers -f rtl/$$b.f --top-module $$b; \
 	  slang -q --allow-toplevel-iface-ports -f rtl/$$b.f --top $$b; \
 	done
+	@set -e; for d in $(filter-out 5,$(QEC_D)); do \
+	  echo "lint jrb_qec at D = $$d"; \
+	  verilator --lint-only -Wall --timing rtl/lint.vlt rtl/lint_qec.vlt -f rtl/jrb_qec.f \
+	    --top-module jrb_qec -GD=$$d; \
+	  slang -q -f rtl/jrb_qec.f --top jrb_qec -G D=$$d; \
+	done
 	@echo "lint jrb_top with its bound checkers"
 	@verilator --lint-only -Wall --timing rtl/lint.vlt rtl/chk/lint_chk.vlt -f rtl/jrb_top.f \
-	  rtl/chk/*.sv --top-module jrb_top
-	@slang -q --allow-toplevel-iface-ports -f rtl/jrb_top.f rtl/chk/*.sv --top jrb_top
+	  $(RB_CHK) --top-module jrb_top
+	@slang -q --allow-toplevel-iface-ports -f rtl/jrb_top.f $(RB_CHK) --top jrb_top
+	@echo "lint jrb_qec with its bound checkers"
+	@verilator --lint-only -Wall --timing rtl/lint.vlt rtl/lint_qec.vlt rtl/chk/lint_chk.vlt \
+	  -f rtl/jrb_qec.f $(QEC_CHK) --top-module jrb_qec
+	@slang -q -f rtl/jrb_qec.f $(QEC_CHK) --top jrb_qec
 
 # one test: make run-NAME
 run-%:
@@ -58,6 +77,10 @@ test:
 
 elab:
 	$(call ELAB,jrb_top,rtl/jrb_top.f)
+	@set -e; for d in $(QEC_D); do \
+	  echo "elab jrb_qec at D = $$d"; \
+	  $(call ELAB,jrb_qec,rtl/jrb_qec.f) $(call TOP_PARAM,D,$$d); \
+	done
 
 clean:
 	rm -rf $(BUILD)

@@ -12,12 +12,15 @@ COV_VL_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique 
 COV_VLT := rtl/lint.vlt rtl/lint_unit.vlt rtl/chk/lint_chk.vlt dv/top/tb.vlt
 COV_MAKE := $(MAKE) -s --no-print-directory
 
+# The decoder block's tests stay out of coverage until the block is closed.
+COV_TESTS = $(filter-out qec_%,$(TESTS))
+
 # one bench per top module; every test of a bench must list the same sources
-cov_tests_of = $(foreach t,$(TESTS),$(if $(filter $(1),$($(t)_TOP)),$(t)))
+cov_tests_of = $(foreach t,$(COV_TESTS),$(if $(filter $(1),$($(t)_TOP)),$(t)))
 cov_compile_args = $(filter-out +%,$($(1)_ARGS)) $(filter +incdir+% +define+%,$($(1)_ARGS))
 cov_run_args = $(subst $(BUILD)/test/,$(COV_DIR)/run/,\
   $(filter-out +incdir+% +define+%,$(filter +%,$($(1)_ARGS))))
-COV_BENCHES = $(sort $(foreach t,$(TESTS),$($(t)_TOP)))
+COV_BENCHES = $(sort $(foreach t,$(COV_TESTS),$($(t)_TOP)))
 cov_same = $(if $(subst x$(1)x,,x$(2)x)$(subst x$(2)x,,x$(1)x),,same)
 cov_differ = $(strip $(foreach t,$(call cov_tests_of,$(1)),$(if $(call cov_same,$(call \
   cov_compile_args,$(t)),$(call cov_compile_args,$(firstword $(call cov_tests_of,$(1))))),,$(t))))
@@ -25,8 +28,8 @@ cov_differ = $(strip $(foreach t,$(call cov_tests_of,$(1)),$(if $(call cov_same,
 # The runs of about ten minutes go first, then the other top-level tests, whose bench takes
 # longest to build, then the unit tests.
 COV_SLOW := top_rb2_decay top_irb1_extra top_irb2_cz top_rb1_decay top_rb2_random
-COV_ORDER = $(filter $(COV_SLOW),$(TESTS)) $(filter-out $(COV_SLOW),$(call cov_tests_of,tb)) \
-  $(filter-out $(call cov_tests_of,tb),$(TESTS))
+COV_ORDER = $(filter $(COV_SLOW),$(COV_TESTS)) $(filter-out $(COV_SLOW),$(call cov_tests_of,tb)) \
+  $(filter-out $(call cov_tests_of,tb),$(COV_TESTS))
 
 # Prerequisites are expanded a second time because this file is read before the test lists
 # of the other folders.
@@ -67,5 +70,5 @@ cov-run-%: cov-build-$$($$*_TOP)
 cov-report:
 	@verilator_coverage --write $(COV_DIR)/merged.dat $(wildcard $(COV_DIR)/run/*.dat)
 	@python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --runs $(COV_DIR)/run \
-	  --tests "$(TESTS)" --known-fail "$(KNOWN_FAIL)" --exclusions dv/coverage/exclusions.txt \
+	  --tests "$(COV_TESTS)" --known-fail "$(KNOWN_FAIL)" --exclusions dv/coverage/exclusions.txt \
 	  --points "$(wildcard dv/coverage/points_*.txt)" --out $(COV_DIR)/report.txt
