@@ -1,0 +1,179 @@
+// WINDOW TIME, THROUGHPUT AND LATENCY
+// worst-case window time of the specification at D: 2 + 5 + (D-1)(3N+3) + (D-1) + R + 1, R = W
+function automatic int window_bound();
+  int n;
+  n = 2 * D * S;
+  return 2 + 5 + (D - 1) * (3 * n + 3) + (D - 1) + 2 * D + 1;
+endfunction
+
+task automatic read_window_max(output logic [31:0] x_max, output logic [31:0] z_max);
+  reg_read(type_reg(TYPE_X, TREG_WINDOW_MAX), x_max);
+  reg_read(type_reg(TYPE_Z, TREG_WINDOW_MAX), z_max);
+endtask
+
+task automatic worst_shots(input memory_e kind, input int period, ref qec_shot shots[$]);
+  qec_shot shot;
+  for (int extra = 0; extra < D; extra += 2) begin
+    run_shot(kind, 3 * D + extra, 0, period, 0, shot, pattern_all(3 * D + extra));
+    shots.push_back(shot);
+    run_shot(kind, 3 * D + extra, 0, period, 0, shot, pattern_path(kind, 3 * D + extra));
+    shots.push_back(shot);
+  end
+endtask
+
+// the two patterns of the specification, read back from WINDOW_MAX_X/Z
+task automatic test_window_worst();
+  qec_shot shots[$];
+  logic [31:0] x_max, z_max;
+  worst_shots(MEM_Z, 0, shots);
+  worst_shots(MEM_X, 0, shots);
+  drain();
+  read_window_max(x_max, z_max);
+  figure("WINDOW_MAX_X, worst-case patterns", x_max, "cycles");
+  figure("WINDOW_MAX_Z, worst-case patterns", z_max, "cycles");
+  figure("worst-case window time bound of the specification", window_bound(), "cycles");
+  for (int t = 0; t < 2; t++) begin
+    figure($sformatf("most passes of a %s window (model)", t == TYPE_X ? "X" : "Z"),
+           u_sb.max_passes[t], "passes");
+    figure($sformatf("most defects in a %s window (model)", t == TYPE_X ? "X" : "Z"),
+           u_sb.max_defects[t], "defects");
+  end
+  check(x_max <= window_bound() && z_max <= window_bound(), $sformatf(
+        "window time X %0d Z %0d over the specification's bound %0d", x_max, z_max,
+        window_bound()));
+  check(x_max > 0 && z_max > 0, "no window time recorded");
+  end_checks();
+endtask
+
+// rounds every 333 cycles with random and worst-case inputs: no stall on the syndrome stream
+task automatic rate_run(input bit worst, ref qec_shot shots[$]);
+  qec_shot shot;
+  if (worst) begin
+    worst_shots(MEM_Z, 333, shots);
+  end else begin
+    for (int i = 0; i < 4; i++) begin
+      run_shot(MEM_Z, 3 * D + i, 10000, 333, 0, shot);
+      shots.push_back(shot);
+    end
+  end
+endtask
+
+task automatic check_no_stall(input string what);
+  logic [31:0] x_stalls, z_stalls;
+  reg_read(type_reg(TYPE_X, TREG_STALLS), x_stalls);
+  reg_read(type_reg(TYPE_Z, TREG_STALLS), z_stalls);
+  figure({what, ": cycles the syndrome stream stalled"}, syn_stall_cycles, "cycles");
+  check(syn_stall_cycles == 0, $sformatf("%s: the syndrome stream stalled %0d cycles", what,
+                                         syn_stall_cycles));
+  check(x_stalls == 0 && z_stalls == 0, $sformatf("%s: STALLS_X %0d STALLS_Z %0d", what,
+                                                  x_stalls, z_stalls));
+endtask
+
+task automatic test_throughput();
+  qec_shot shots[$];
+  logic [31:0] x_max, z_max;
+  rate_run(0, shots);
+  rate_run(1, shots);
+  drain();
+  check_no_stall($sformatf("D = %0d, one round every 333 cycles", D));
+  read_window_max(x_max, z_max);
+  figure("WINDOW_MAX_X at one round every 333 cycles", x_max, "cycles");
+  figure("WINDOW_MAX_Z at one round every 333 cycles", z_max, "cycles");
+  check(x_max <= D * 333 && z_max <= D * 333, "a window took longer than C*333 cycles");
+  end_checks();
+endtask
+
+// FINAL beat to the last corrected outcome of the measures stamped T+1
+task automatic test_latency();
+  qec_shot random_shots[$], worst[$];
+  rate_run(0, random_shots);
+  drain();
+  rate_run(1, worst);
+  drain();
+  end_checks();
+  latency_figure("FINAL beat to last corrected outcome, random inputs", random_shots, 1665);
+  latency_figure("FINAL beat to last corrected outcome, worst-case inputs", worst, 1665);
+endtask
+
+// D = 7 at p = 1%, one round every 333 cycles
+task automatic test_d7_memory();
+  qec_shot shots[$];
+  logic [31:0] x_max, z_max;
+  rate_run(0, shots);
+  drain();
+  check_no_stall("D = 7 at p = 1%");
+  read_window_max(x_max, z_max);
+  figure("WINDOW_MAX_X at D = 7, p = 1%", x_max, "cycles");
+  figure("WINDOW_MAX_Z at D = 7, p = 1%", z_max, "cycles");
+  end_checks();
+  latency_figure("FINAL beat to last corrected outcome at D = 7, p = 1%", shots, 1 << 30);
+endtask
+
+// REGISTERS
+task automatic test_regs();
+  logic [AXIL_AW-1:0] unmapped[8] = '{12'h02C, 12'h03C, 12'h05C, 12'h068, 12'h098, 12'h0B8,
+                                      12'h110, 12'hFFC};
+  logic [AXIL_AW-1:0] read_only[6] = '{REG_ID, REG_STATUS, REG_ROUND, REG_OPQ_LEVEL,
+                                       REG_ERR_COUNT, REG_FRAME_X_LO};
+  logic [31:0] data;
+  u_axil.check_held = 1;
+
+  // identity and reset values
+  reg_expect(REG_ID, {ID_MAGIC, ID_VERSION, 8'(D)}, "ID");
+  reg_expect(REG_ID + 1, {ID_MAGIC, ID_VERSION, 8'(D)}, "ID at an address with bit 0 set");
+  reg_expect(REG_CTRL, 0, "CTRL");
+  reg_expect(REG_CONFIG, 1, "CONFIG");
+  reg_expect(REG_STATUS, 0, "STATUS");
+  reg_expect(REG_ERR, 0, "ERR");
+  reg_expect(REG_EVENT, 0, "EVENT");
+  reg_expect(REG_IRQ_MASK, 0, "IRQ_MASK");
+  reg_expect(REG_ROUND, 0, "ROUND");
+  for (int a = 'h20; a <= 'h28; a += 4) reg_expect(AXIL_AW'(a), 0, $sformatf("level 0x%03h", a));
+  for (int a = 'h40; a <= 'h64; a += 4)
+    if (a != 'h5C) reg_expect(AXIL_AW'(a), 0, $sformatf("counter 0x%03h", a));
+  for (int t = 0; t < 2; t++)
+    for (int w = 0; w < 6; w++) reg_expect(type_reg(t, w), 0, $sformatf("type %0d word %0d", t, w));
+  for (int a = 'h100; a <= 'h10C; a += 4) reg_expect(AXIL_AW'(a), 0, $sformatf("frame 0x%03h", a));
+
+  // read-write registers
+  reg_write(REG_CONFIG, 32'h2);
+  reg_expect(REG_CONFIG, 32'h2, "CONFIG");
+  reg_write(REG_CONFIG, 32'h1);
+  reg_write(REG_IRQ_MASK, 32'h1007F);
+  reg_expect(REG_IRQ_MASK, 32'h1007F, "IRQ_MASK");
+  reg_write(REG_IRQ_MASK, 0);
+  reg_write(REG_CTRL, 0);
+  reg_expect(REG_CTRL, 0, "CTRL after a write of 0");
+
+  // refused writes and reads
+  for (int s = 0; s < 15; s++) u_axil.write_expect(REG_CONFIG, 32'h2, 4'(s), 2'd2);
+  reg_expect(REG_CONFIG, 32'h1, "CONFIG after writes with missing strobes");
+  foreach (read_only[i]) u_axil.write_expect(read_only[i], 32'hFFFF_FFFF, 4'hF, 2'd2);
+  reg_expect(REG_ID, {ID_MAGIC, ID_VERSION, 8'(D)}, "ID after a write");
+  reg_expect(REG_ROUND, 0, "ROUND after a write");
+  foreach (unmapped[i]) begin
+    u_axil.read_expect(unmapped[i], 0, 2'd2);
+    u_axil.write_expect(unmapped[i], 32'h1, 4'hF, 2'd2);
+  end
+
+  // interrupt from an error and from STREAM_DONE
+  reg_write(REG_IRQ_MASK, 1 << ERR_NO_STREAM);
+  check(!irq, "irq high with nothing pending");
+  send_beat(random_beat(), 0);
+  drain();
+  check(irq, "irq low with ERR_NO_STREAM set and enabled");
+  reg_expect(REG_ERR, 1 << ERR_NO_STREAM, "ERR");
+  reg_write(REG_ERR, 1 << ERR_NO_STREAM);
+  repeat (3) @(posedge clk);
+  check(!irq, "irq high after ERR was cleared");
+  reg_write(REG_IRQ_MASK, 32'h10000);
+  run_shots(MEM_Z, 1, 2 * D, 10000);
+  drain();
+  reg_expect(REG_EVENT, 1, "EVENT after a stream");
+  check(irq, "irq low with STREAM_DONE set and enabled");
+  reg_write(REG_EVENT, 1);
+  reg_expect(REG_EVENT, 0, "EVENT after its clear");
+  repeat (3) @(posedge clk);
+  check(!irq, "irq high after EVENT was cleared");
+  end_checks();
+endtask

@@ -1,0 +1,39 @@
+QEC_TOP_ARGS := -f dv/qec_top/tb.f $(sort $(wildcard rtl/chk/jrb_qec_*.sv))
+
+# qec_test NAME D TEST EXTRA
+define qec_test
+TESTS += $(1)
+$(1)_TOP := tb_qec
+$(1)_DUT := jrb_qec
+$(1)_SEED := 1
+$(1)_ARGS = $$(QEC_TOP_ARGS) +define+QEC_D=$(2) +TEST=$(3) $(4)
+endef
+
+# at D = 3 and D = 5
+QEC_TOP_TESTS := qec_regs qec_zmem_p0 qec_zmem_p1 qec_xmem qec_both_perfect qec_backpressure \
+  qec_err_no_stream qec_err_perfect qec_err_first qec_err_bad_op qec_err_late qec_err_stamp \
+  qec_err_unpaired qec_clear_traffic qec_reset_traffic qec_reset_first_cycle qec_q1_one_type \
+  qec_q2_pending qec_q3_noisy qec_q5_order qec_frame_ops \
+  qec_meet_op_beat qec_meet_frame_read qec_meet_counter_read qec_meet_clear_input \
+  qec_meet_clear_output qec_meet_raw_first qec_meet_err_w1c qec_meet_counters \
+  qec_meet_clear_counters qec_meet_config_first
+
+$(foreach t,$(QEC_TOP_TESTS),$(eval $(call qec_test,$(t)_d3,3,$(t),)))
+$(foreach t,$(QEC_TOP_TESTS),$(eval $(call qec_test,$(t)_d5,5,$(t),)))
+
+# targets of the shipped distance
+QEC_TOP_D5_TESTS := qec_window_worst qec_throughput qec_latency
+$(foreach t,$(QEC_TOP_D5_TESTS),$(eval $(call qec_test,$(t)_d5,5,$(t),)))
+
+# D = 7
+QEC_TOP_D7_TESTS := qec_d7_memory qec_q2_pending
+$(foreach t,$(QEC_TOP_D7_TESTS),$(eval $(call qec_test,$(t)_d7,7,$(t),)))
+
+QEC_TOP_ALL := $(addsuffix _d3,$(QEC_TOP_TESTS)) $(addsuffix _d5,$(QEC_TOP_TESTS) \
+  $(QEC_TOP_D5_TESTS)) $(addsuffix _d7,$(QEC_TOP_D7_TESTS))
+
+.PHONY: qec-top
+qec-top:
+	@mkdir -p $(BUILD)/test
+	@$(MAKE) -s -k --no-print-directory $(addprefix run-,$(QEC_TOP_ALL)) || true
+	@grep -h '^FIGURE' $(addprefix $(BUILD)/test/,$(addsuffix .log,$(QEC_TOP_ALL))) 2>/dev/null || true
