@@ -33,6 +33,13 @@ UNITS = {
     "jrb_disc": "rtl/jrb_disc*.sv",
     "jrb_stats": "rtl/jrb_stats*.sv",
     "jrb_top": "rtl/jrb_top.sv",
+    "jrb_qec_host": "rtl/jrb_qec_host*.sv",
+    "jrb_qec_front": "rtl/jrb_qec_front*.sv",
+    "jrb_qec_dec": "rtl/jrb_qec_dec*.sv",
+    "jrb_qec_graph": "rtl/jrb_qec_graph*.sv",
+    "jrb_qec_frame": "rtl/jrb_qec_frame*.sv",
+    "jrb_qec_meas": "rtl/jrb_qec_meas*.sv",
+    "jrb_qec": "rtl/jrb_qec.sv",
 }
 UNIT_TEST = {
     "jrb_rand": "gen_mixed",
