@@ -269,7 +269,9 @@ zero data.
      - RW1C
      - 0
      - bit 0 STREAM_DONE, set when both frontiers have passed the closing round
-       of a stream
+       of a stream. Up to four closed streams are tracked. When more wait, or
+       one beat closes two streams (FIRST and FINAL inside an open stream),
+       the bit may be set only when the later ones are done too, never early.
    * - 0x018
      - IRQ_MASK
      - RW
@@ -325,8 +327,9 @@ zero data.
      - DEFECTS_X, DEFECTS_Z
      - RO
      - 0
-     - detection events in the layers written, before carried flips,
-       saturating
+     - detection events in the layers computed from accepted beats, before
+       carried flips, counted in the cycle after the beat's handshake (a layer
+       that a clear in that cycle drops is still counted), saturating
    * - 0x08C, 0x0AC
      - WEIGHT_X, WEIGHT_Z
      - RO
@@ -342,8 +345,8 @@ zero data.
      - WINDOW_MAX_X, WINDOW_MAX_Z
      - RO
      - 0
-     - largest window time in cycles, from the window's load to the push of its
-       last row
+     - largest window time in cycles, from the window's choice to the push of
+       its last row, saturating at 65,535
    * - 0x100, 0x104
      - FRAME_X_LO, FRAME_X_HI
      - RO
@@ -356,7 +359,9 @@ zero data.
      - Z bits of qubits 31:0 and 63:32
 
 The interrupt is ``irq = |(ERR & IRQ_MASK[6:0]) | (EVENT[0] & IRQ_MASK[16])``,
-registered, so it follows a change of those registers by one cycle.
+registered, so it follows a change of those registers by one cycle. Like every
+ready and valid output it is also gated low by ``rst_n``, which is the only
+path from an input port to an output port.
 
 CTRL.COUNTERS zeroes ERR_COUNT, DISCARDS, ROUNDS, WINDOWS, DEFECTS, WEIGHT,
 STALLS and WINDOW_MAX in the cycle after the write's last handshake.

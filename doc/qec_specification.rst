@@ -221,7 +221,8 @@ Flow control
 Every stream input is ready out of reset and outside the clear cycle, except
 as follows. The syndrome TREADY is low while either decoder cannot take a
 record, which is while its ring is full. The op TREADY is low while the op
-queue is full, whatever the op, so a bad op is refused like any other until
+queue is full, and an op in the intake stage counts as queued for one cycle,
+even a bad one that is then dropped. A bad op is refused like any other until
 there is room. The raw outcome TREADY is low while the outcome queue is full.
 
 A correction queue (16 rows a type) that is full stops its decoder's commit,
@@ -474,7 +475,11 @@ Clear and reset
 
 A clear (CTRL.CLEAR) takes one cycle, the clear cycle, which is the cycle after
 the write's last handshake. In the clear cycle no stream input is ready and no
-new beat is presented on either output. At its end the open stream is dropped,
+beat is loaded into either output register, so a beat first presented in the
+clear cycle was loaded before it and is the last one out. A measure first
+presented in the clear cycle reserves its slot there, and its outcome is owed
+to the discard counter below. At the end of the clear cycle the open stream is
+dropped,
 every record, row or op still in flight inside the block is dropped, both rings, windows, carried flips and
 correction queues are emptied, both frontiers move to the round counter's next
 round, the op queue and both pointers, the previous stamp, the flip queue and
@@ -490,6 +495,7 @@ A clear does not stop outcomes already in flight from the readout. At the end
 of the clear cycle, the number of reserved slots whose outcomes have not
 arrived is added to a discard counter, and that many raw outcomes are dropped
 first after the clear. They are counted in DISCARDS, apart from the errors.
+The discard counter holds up to 65,535 owed outcomes and saturates there.
 This keeps the outcome of a measure forwarded before a clear from pairing with
 the slot of a measure forwarded after it.
 

@@ -59,11 +59,14 @@ module jrb_qec
     output logic irq
 );
 
-  jrb_qec_layer_if #(.S(S)) layer_x_bus (), layer_z_bus ();
-  jrb_qec_corr_if #(.NDATA(D * D)) corr_x_bus (), corr_z_bus ();
+  jrb_qec_layer_if #(.S(S)) layer_x_bus ();
+  jrb_qec_layer_if #(.S(S)) layer_z_bus ();
+  jrb_qec_corr_if #(.NDATA(D * D)) corr_x_bus ();
+  jrb_qec_corr_if #(.NDATA(D * D)) corr_z_bus ();
   jrb_qec_flip_if flip_bus ();
   jrb_qec_ctl_if ctl_bus ();
-  jrb_qec_dec_stat_if stat_x_bus (), stat_z_bus ();
+  jrb_qec_dec_stat_if stat_x_bus ();
+  jrb_qec_dec_stat_if stat_z_bus ();
 
   jrb_qec_host #(
       .D(D)

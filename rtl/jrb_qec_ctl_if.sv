@@ -3,35 +3,35 @@ interface jrb_qec_ctl_if;
   import jrb_qec_pkg::*;
 
   // host to units
-  logic               clear;  // pulse: the clear cycle
-  logic [  NTYPE-1:0] random_first;  // first round of the type is random
+  logic                     clear;  // pulse: the clear cycle
+  logic [        NTYPE-1:0] random_first;  // first round of the type is random
 
   // front end
-  logic               round_accepted;  // pulse: a syndrome beat was accepted
-  logic [ROUND_W-1:0] round_next;  // round number of the next beat
-  logic               stream_open;
-  logic               stream_close;  // pulse: a stream ended, by FINAL or by FIRST inside it
-  logic [ROUND_W-1:0] close_round;  // its closing round plus one, valid with stream_close
-  logic [  NTYPE-1:0] stall;  // beat waiting while the type's ring is full
-  logic [        4:0] defects_add_x;  // detection events in a layer written now
-  logic [        4:0] defects_add_z;
-  logic               err_no_stream;
-  logic               err_perfect;
-  logic               err_first;
+  logic                     round_accepted;  // pulse: a syndrome beat was accepted
+  logic [      ROUND_W-1:0] round_next;  // round number of the next beat
+  logic                     stream_open;
+  logic                     stream_close;  // pulse: a stream ended, by FINAL or by FIRST inside it
+  logic [      ROUND_W-1:0] close_round;  // its closing round plus one, valid with stream_close
+  logic [        NTYPE-1:0] stall;  // beat waiting while the type's ring is full
+  logic [DEFECTS_ADD_W-1:0] defects_add_x;  // detection events in a layer written now
+  logic [DEFECTS_ADD_W-1:0] defects_add_z;
+  logic                     err_no_stream;
+  logic                     err_perfect;
+  logic                     err_first;
 
   // frame unit
-  logic               err_bad_op;
-  logic               err_late;
-  logic               err_stamp;
-  logic [        6:0] opq_level;
-  logic [     NQ-1:0] frame_x;
-  logic [     NQ-1:0] frame_z;
+  logic                     err_bad_op;
+  logic                     err_late;
+  logic                     err_stamp;
+  logic [      LEVEL_W-1:0] opq_level;
+  logic [           NQ-1:0] frame_x;
+  logic [           NQ-1:0] frame_z;
 
   // pairing unit
-  logic               err_unpaired;
-  logic               discard;  // pulse: an outcome dropped by the discard counter
-  logic [        6:0] flipq_level;
-  logic [        6:0] outq_level;
+  logic                     err_unpaired;
+  logic                     discard;  // pulse: an outcome dropped by the discard counter
+  logic [      LEVEL_W-1:0] flipq_level;
+  logic [      LEVEL_W-1:0] outq_level;
 
   modport host(
       output clear,

@@ -23,7 +23,6 @@ module jrb_qec_dec
   localparam int unsigned COUNT_W = $clog2(RING + 1);
   localparam int unsigned ROWS_W = $clog2(W + 1);
   localparam int unsigned QCOUNT_W = $clog2(CORRQ_DEPTH + 1);
-  localparam int unsigned WEIGHT_W = 6;
   localparam int unsigned TREE = 2 ** $clog2(NDATA);  // leaves of the weight adder tree
 
   typedef enum logic [1:0] {
@@ -118,32 +117,32 @@ module jrb_qec_dec
   end
 
   // WINDOW CONTROL
-  state_e                state_q;
-  logic                  start_q;
-  logic   [  ROWS_W-1:0] rows_q;
-  logic   [       W-1:0] mask_q;
-  logic                  last_q;
-  logic                  down_q;
-  logic                  up_q;
-  logic   [       S-1:0] carry_q;
-  logic   [  ROWS_W-1:0] commit_rows_q;
-  logic   [  ROWS_W-1:0] issued_q;
-  logic   [ WTIME_W-1:0] timer_q;
-  logic                  launch;
-  logic                  issue;
-  logic   [         1:0] in_flight;
-  logic   [QCOUNT_W-1:0] corrq_count;
+  state_e                    state_q;
+  logic                      start_q;
+  logic   [      ROWS_W-1:0] rows_q;
+  logic   [           W-1:0] mask_q;
+  logic                      last_q;
+  logic                      down_q;
+  logic                      up_q;
+  logic   [           S-1:0] carry_q;
+  logic   [      ROWS_W-1:0] commit_rows_q;
+  logic   [      ROWS_W-1:0] issued_q;
+  logic   [     WTIME_W-1:0] timer_q;
+  logic                      launch;
+  logic                      issue;
+  logic   [             1:0] in_flight;
+  logic   [    QCOUNT_W-1:0] corrq_count;
 
   // commit pipeline: row select, then weight
-  logic                  select_valid_q;
-  logic                  select_last_q;
-  logic   [ ROUND_W-1:0] select_round_q;
-  logic   [   NDATA-1:0] select_bits_q;
-  logic                  push_valid_q;
-  logic                  push_last_q;
-  logic   [ ROUND_W-1:0] push_round_q;
-  logic   [   NDATA-1:0] push_bits_q;
-  logic   [WEIGHT_W-1:0] push_weight_q;
+  logic                      select_valid_q;
+  logic                      select_last_q;
+  logic   [     ROUND_W-1:0] select_round_q;
+  logic   [       NDATA-1:0] select_bits_q;
+  logic                      push_valid_q;
+  logic                      push_last_q;
+  logic   [     ROUND_W-1:0] push_round_q;
+  logic   [       NDATA-1:0] push_bits_q;
+  logic   [WEIGHT_ADD_W-1:0] push_weight_q;
 
   assign launch = (state_q == ST_IDLE) && plan_go && !graph_bus.busy && !clear;
   assign in_flight = 2'(select_valid_q) + 2'(push_valid_q);
@@ -224,13 +223,14 @@ module jrb_qec_dec
 
   // COMMIT
   // Adds the row's bits in a balanced tree, six adder levels deep at D = 7.
-  function automatic logic [WEIGHT_W-1:0] row_weight(input logic [NDATA-1:0] bits);
-    logic [TREE-1:0][WEIGHT_W:0] level;
-    for (int unsigned q = 0; q < TREE; q++) level[q] = (q < NDATA) ? (WEIGHT_W + 1)'(bits[q]) : '0;
+  function automatic logic [WEIGHT_ADD_W-1:0] row_weight(input logic [NDATA-1:0] bits);
+    logic [TREE-1:0][WEIGHT_ADD_W:0] level;
+    for (int unsigned q = 0; q < TREE; q++)
+    level[q] = (q < NDATA) ? (WEIGHT_ADD_W + 1)'(bits[q]) : '0;
     for (int unsigned width = TREE / 2; width >= 1; width = width / 2) begin
       for (int unsigned q = 0; q < width; q++) level[q] = level[2*q] + level[2*q+1];
     end
-    return level[0][WEIGHT_W-1:0];
+    return level[0][WEIGHT_ADD_W-1:0];
   endfunction
 
   // row select

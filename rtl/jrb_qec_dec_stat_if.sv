@@ -2,11 +2,11 @@
 interface jrb_qec_dec_stat_if;
   import jrb_qec_pkg::*;
 
-  logic               window_done;  // pulse: the last row of a window was pushed
-  logic [WTIME_W-1:0] window_cycles;  // its time, valid with window_done
-  logic [        5:0] weight_add;  // data corrections in a row pushed now
-  logic               busy;  // a window is loaded or decoding or committing
-  logic [ROUND_W-1:0] frontier;
+  logic                    window_done;  // pulse: the last row of a window was pushed
+  logic [     WTIME_W-1:0] window_cycles;  // its time, valid with window_done
+  logic [WEIGHT_ADD_W-1:0] weight_add;  // data corrections in a row pushed now
+  logic                    busy;  // a window is loaded or decoding or committing
+  logic [     ROUND_W-1:0] frontier;
 
   modport dec(
       output window_done,

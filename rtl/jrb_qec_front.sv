@@ -19,7 +19,6 @@ module jrb_qec_front
     jrb_qec_ctl_if.front   ctl
 );
 
-  localparam int unsigned DEFECTS_ADD_W = 5;
 
   typedef struct packed {
     logic [ROUND_W-1:0] round;

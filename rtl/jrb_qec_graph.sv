@@ -130,7 +130,11 @@ module jrb_qec_graph
 
   // WINDOW CAPTURE
   always_ff @(posedge clk) begin
-    if (graph.start) begin
+    if (!rst_n) begin
+      row_present <= '0;
+      down_open   <= 1'b0;
+      up_open     <= 1'b0;
+    end else if (graph.start) begin
       for (int r = 0; r < W; r++) row_present[r] <= r < int'(graph.rows);
       down_open <= graph.down_edge;
       up_open   <= graph.up_edge;
@@ -304,9 +308,14 @@ module jrb_qec_graph
   // STABILITY
   // The row flags are registered, so a step is judged one cycle after it ran.
   always_ff @(posedge clk) begin
-    for (int r = 0; r < W; r++) begin
-      row_changed[r] <= |vertex_changed[r*S+:S];
-      row_active[r]  <= |vertex_active[r*S+:S];
+    if (!rst_n) begin
+      row_changed <= '0;
+      row_active  <= '0;
+    end else begin
+      for (int r = 0; r < W; r++) begin
+        row_changed[r] <= |vertex_changed[r*S+:S];
+        row_active[r]  <= |vertex_active[r*S+:S];
+      end
     end
   end
 

@@ -40,8 +40,6 @@ module jrb_qec_host
   localparam int unsigned NTREG = 6;
   localparam int unsigned IRQ_STREAM_DONE = 16;  // IRQ_MASK bit of EVENT.STREAM_DONE
   localparam int unsigned CLOSEQ_DEPTH = 4;
-  localparam int unsigned DEFECTS_ADD_W = 5;
-  localparam int unsigned WEIGHT_ADD_W = 6;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [NTYPE-1:0] CONFIG_RESET = 2'b01;
@@ -438,7 +436,7 @@ module jrb_qec_host
     if (!rst_n) begin
       capture_x_hi <= '0;
       capture_z    <= '0;
-    end else if (ar_hs && rd_word == W_FRAME_X_LO) begin
+    end else if (ar_hs && rd_mapped && rd_word == W_FRAME_X_LO) begin
       capture_x_hi <= ctl.frame_x[NQ-1:AXIL_DW];
       capture_z    <= ctl.frame_z;
     end

@@ -14,6 +14,9 @@ package jrb_qec_pkg;
   localparam int unsigned SEQ_W = 16;  // corrected outcome sequence number
   localparam int unsigned CNT_W = 32;  // saturating counters
   localparam int unsigned WTIME_W = 16;  // window time in cycles, saturating
+  localparam int unsigned DEFECTS_ADD_W = 5;  // detection events of one layer, up to S
+  localparam int unsigned WEIGHT_ADD_W = 6;  // corrections of one row, up to D*D
+  localparam int unsigned LEVEL_W = 7;  // queue level, 0 to 64
 
   // AXI
   localparam int unsigned AXIL_AW = 12;
