@@ -72,5 +72,6 @@ bind jrb_qec_meas jrb_qec_meas_chk u_meas_chk (
     .pair        (pair),
     .take        (take),
     .unpaired    (unpaired),
-    .drop_discard(drop_discard)
+    .drop_discard(drop_discard),
+    .discard_owed(discard_left != '0)
 );

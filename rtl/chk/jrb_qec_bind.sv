@@ -30,7 +30,9 @@ bind jrb_qec_host jrb_qec_host_chk u_host_chk (
     .err           (err_q),
     .irq_mask_err  (irq_mask_err),
     .stream_done   (stream_done_q),
-    .irq_mask_done (irq_mask_done)
+    .irq_mask_done (irq_mask_done),
+    .close_valid   (close_valid),
+    .close_target  (close_target)
 );
 
 bind jrb_qec_front jrb_qec_front_chk #(
@@ -198,5 +200,6 @@ bind jrb_qec_meas jrb_qec_meas_chk u_meas_chk (
     .pair        (pair),
     .take        (take),
     .unpaired    (unpaired),
-    .drop_discard(drop_discard)
+    .drop_discard(drop_discard),
+    .discard_owed(discard_left != '0)
 );

@@ -39,7 +39,11 @@ module jrb_qec_host_chk
     input logic [NERR-1:0] err,
     input logic [NERR-1:0] irq_mask_err,
     input logic            stream_done,
-    input logic            irq_mask_done
+    input logic            irq_mask_done,
+
+    // closing rounds waiting for STREAM_DONE
+    input logic [        3:0] close_valid,
+    input logic [ROUND_W-1:0] close_target[4]
 );
 
   logic aw_hs;
@@ -49,6 +53,17 @@ module jrb_qec_host_chk
   assign aw_hs = s_axil_awvalid && s_axil_awready;
   assign w_hs  = s_axil_wvalid && s_axil_wready;
   assign ar_hs = s_axil_arvalid && s_axil_arready;
+
+  // CLOSE QUEUE
+  // Entries fill from the oldest end, and their rounds never go back.
+  a_close_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) ((close_valid + 4'd1) & close_valid) == '0);
+  for (genvar i = 1; i < 4; i++) begin : g_close_order
+    a_close_order :
+    assert property (@(posedge clk) disable iff (!rst_n) close_valid[i] |-> !round_before(
+        close_target[i], close_target[i-1]
+    ));
+  end
 
   // RESET
   a_no_ready_in_reset :

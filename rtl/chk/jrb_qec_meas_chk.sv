@@ -35,7 +35,8 @@ module jrb_qec_meas_chk
     input logic pair,
     input logic take,
     input logic unpaired,
-    input logic drop_discard
+    input logic drop_discard,
+    input logic discard_owed
 );
 
   default clocking cb @(posedge clk);
@@ -103,5 +104,12 @@ module jrb_qec_meas_chk
   cover property (!s_ready && !clear);
   c_discard :
   cover property (drop_discard);
+
+  // DISCARD COUNTER
+  // While outcomes are owed to slots dropped by a clear, every outcome taken is discarded.
+  a_discard_owed_first :
+  assert property (discard_owed |-> !take && !unpaired);
+  a_discard_owed :
+  assert property (drop_discard |-> discard_owed);
 
 endmodule
