@@ -16,6 +16,7 @@ from operators import Line, OPERATORS, pick, tokenize  # noqa: E402
 TOTAL = 30
 SEED = "jewelry-rb mutants"
 TABLE = "dv/mutants/table.tsv"
+PRUNED = "dv/mutants/pruned.tsv"  # rows removed: number, file and old text, never used again
 NOTICE = ("# Deliberate one-line RTL faults for mutation testing. Each is applied only to a copy of\n"
           "# the tree under build/mutants/ and is never a feature or switch of the design.\n")
 COLUMNS = ["row", "unit", "class", "file", "line", "operator", "test", "old", "new", "note"]
@@ -418,6 +419,10 @@ def main():
                     if len(f) == 5 and f[4] in ("no build", "line gone")}
         existing = read_table(table)
         write_table(table, [r for r in existing if r["row"] not in gone])
+        with open(os.path.join(root, PRUNED), "a") as handle:
+            for row in existing:
+                if row["row"] in gone:
+                    handle.write(f"{row['row']}\t{row['file']}\t{row['old']}\n")
         for row in sorted(gone, key=int):
             print(f"removed row {row}")
         return 0
@@ -430,6 +435,12 @@ def main():
 
     existing = read_table(table)
     taken = {(r["file"], r["old"]) for r in existing}
+    pruned = []
+    if os.path.exists(os.path.join(root, PRUNED)):
+        with open(os.path.join(root, PRUNED)) as handle:
+            pruned = [line.rstrip("\n").split("\t", 2) for line in handle if line.strip()]
+    taken |= {(p[1], p[2]) for p in pruned}
+    last_row = max([int(r["row"]) for r in existing] + [int(p[0]) for p in pruned] + [0])
     units = [u for u in UNITS if present(root, u)]
     weights = {u: len(candidates(root, u)) for u in units}
 
@@ -444,7 +455,7 @@ def main():
         if not any(weights.values()):
             sys.exit("draw: no candidate lines to draw from")
         shares = largest_remainder(args.count, weights)
-        first = max((int(r["row"]) for r in existing), default=0) + 1
+        first = last_row + 1
         rows = draw(root, args.units, shares, first, taken, added, args.only)
         write_table(table, existing + rows)
     elif args.add:
@@ -458,7 +469,7 @@ def main():
         shares = {u: full[u] for u in args.add}
         if args.test:
             UNIT_TEST.update({u: args.test for u in args.add})
-        first = max((int(r["row"]) for r in existing), default=0) + 1
+        first = last_row + 1
         rows = draw(root, args.add, shares, first, taken)
         write_table(table, existing + rows)
     else:
