@@ -26,6 +26,7 @@ class qec_shot;
   int             finals_accepted;
   int             finals_out;
   bit             aborted;
+  bit             loose;  // the measured type's first round was taken as random
   bit             logical;
   bit             done;
   longint         perfect_cycle = -1;
@@ -181,7 +182,8 @@ class qec_plant;
   // Errors of every round of the shot are drawn now, because the final data measures are
   // forwarded before the rounds they follow.
   function qec_shot plan_shot(memory_e kind, int n, int p_ppm, int unsigned r0,
-                              bit both_perfect = 0, qec_pattern pattern = null);
+                              bit both_perfect = 0, qec_pattern pattern = null,
+                              bit clean_start = 0);
     qec_shot shot;
     mask_t cum_x, cum_z, cum_rx, cum_rz;
     beat_bits_t xs, zs, flips;
@@ -194,6 +196,7 @@ class qec_plant;
     shot.last = r0 + n;
     shot.perfect_z = (kind == MEM_Z) || both_perfect;
     shot.perfect_x = (kind == MEM_X) || both_perfect;
+    shot.loose = clean_start;
     shot.ex = new[n + 1];
     shot.ez = new[n + 1];
     shot.beat = new[n];
@@ -210,6 +213,11 @@ class qec_plant;
       if (pattern != null) begin
         shot.ex[k] = pattern.ex[k] & data_mask;
         shot.ez[k] = pattern.ez[k] & data_mask;
+      end
+      // A first round taken as random by both types would hide the errors before it.
+      if (clean_start && k == 0) begin
+        shot.ex[k] = '0;
+        shot.ez[k] = '0;
       end
       err_x[r0+k] = shot.ex[k];
       err_z[r0+k] = shot.ez[k];
@@ -434,6 +442,8 @@ class qec_plant;
     if (raw_fifo.size() == 0) return -1;
     m = meas[raw_fifo.pop_front()];
     m.raw_accepted = 1;
+    // counted when dropped, as DISCARDS counts it
+    if (m.discard) expected_discards++;
     if (m.shot >= 0 && !m.discard) shots[m.shot].finals_accepted++;
     return m.index;
   endfunction
@@ -474,10 +484,7 @@ class qec_plant;
   // CLEAR AND RESET
   function void clear();
     qec_meas m;
-    foreach (raw_fifo[i]) begin
-      meas[raw_fifo[i]].discard = 1;
-      expected_discards++;
-    end
+    foreach (raw_fifo[i]) meas[raw_fifo[i]].discard = 1;
     foreach (out_fifo[i]) meas[out_fifo[i]].dropped = 1;
     out_fifo.delete();
     for (int i = fwd_next; i < meas.size(); i++) meas[i].dropped = 1;
@@ -640,21 +647,17 @@ class qec_plant;
       end
       // The type with a random first round may leave a syndrome: the decoder can put a
       // difference down to the reference round, which only changes the projection the shot began
-      // with. The other type must leave none.
-      if (shot.kind == MEM_Z) begin
-        syn = syndrome(TYPE_Z, res_x);
-        if (syn != 0)
-          fail($sformatf("shot %0d (rounds %0d to %0d): X residual %h leaves Z syndrome %h",
-                         shot.id, shot.r0, shot.last, res_x, syn));
-      end
-      if (shot.kind == MEM_X) begin
-        syn = syndrome(TYPE_X, res_z);
-        if (syn != 0)
-          fail($sformatf("shot %0d (rounds %0d to %0d): Z residual %h leaves X syndrome %h",
-                         shot.id, shot.r0, shot.last, res_z, syn));
-      end
+      // with. The other type must leave none, unless CONFIG took its first round as random too,
+      // which gives its first layer the same edge down; a syndrome left then counts as a logical
+      // failure.
+      syn = shot.kind == MEM_Z ? syndrome(TYPE_Z, res_x) : syndrome(TYPE_X, res_z);
+      if (syn != 0 && !shot.loose)
+        fail($sformatf("shot %0d (rounds %0d to %0d): %s residual %h leaves %s syndrome %h",
+                       shot.id, shot.r0, shot.last, shot.kind == MEM_Z ? "X" : "Z",
+                       shot.kind == MEM_Z ? res_x : res_z, shot.kind == MEM_Z ? "Z" : "X", syn));
       if (shot.kind == MEM_Z) shot.logical = $countones(res_x & logical_z) % 2;
       else shot.logical = $countones(res_z & logical_x) % 2;
+      if (syn != 0) shot.logical = 1;
       if (shot.logical) logical_failures++;
       shot.done = 1;
       shots_checked++;

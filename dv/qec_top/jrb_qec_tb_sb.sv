@@ -28,6 +28,11 @@ module jrb_qec_tb_sb
   longint      weight_base[2];
   longint      windows_base[2];
 
+  // model error counts at the last three falling clock edges and detection events at the last
+  // one, newest first
+  longint      tick_count[3][NERR];
+  longint      tick_defects[2];
+
   // rows the model committed and the block had not applied at a clear: the block may or may not
   // have committed them before the clear dropped its windows and queues
   longint      rows_slack[2];
@@ -82,7 +87,9 @@ module jrb_qec_tb_sb
     for (int i = 0; i < NERR; i++) begin
       count_base[i] = 0;
       err_base[i]   = 0;
+      for (int k = 0; k < 3; k++) tick_count[k][i] = 0;
     end
+    tick_defects = '{default: 0};
     discards_base = 0;
     rounds_base = 0;
     events_base = 0;
@@ -154,12 +161,25 @@ module jrb_qec_tb_sb
       fail($sformatf("m_axis_meas presents %08h, the model %08h", data, expected));
   endfunction
 
+  // Op errors are counted two cycles after their handshake and detection events one cycle after,
+  // so COUNTERS and an ERR write take their counts from further back than the other events'.
+  function automatic void tick();
+    for (int k = 2; k > 0; k--) tick_count[k] = tick_count[k-1];
+    for (int i = 0; i < NERR; i++) tick_count[0][i] = model_err_count(i);
+    for (int t = 0; t < 2; t++) tick_defects[t] = model_defects(t);
+  endfunction
+
+  function automatic bit op_error(int i);
+    return i == ERR_BAD_OP || i == ERR_LATE || i == ERR_STAMP;
+  endfunction
+
   function automatic void counters();
-    for (int i = 0; i < NERR; i++) count_base[i] = model_err_count(i);
+    for (int i = 0; i < NERR; i++)
+      count_base[i] = op_error(i) ? tick_count[1][i] : model_err_count(i);
     discards_base = model_discards();
     rounds_base = model_rounds();
     for (int t = 0; t < 2; t++) begin
-      defects_base[t] = model_defects(t);
+      defects_base[t] = tick_defects[t];
       weight_base[t]  = model_weight(t);
       windows_base[t] = model_windows(t);
     end
@@ -170,7 +190,8 @@ module jrb_qec_tb_sb
   longint err_before[NERR];
 
   function automatic void err_snapshot();
-    for (int i = 0; i < NERR; i++) err_before[i] = model_err_count(i);
+    for (int i = 0; i < NERR; i++)
+      err_before[i] = op_error(i) ? tick_count[2][i] : model_err_count(i);
   endfunction
 
   longint events_before;

@@ -670,6 +670,9 @@ task automatic run_test(input string name);
     "qec_latency": test_latency();
     "qec_d7_memory": test_d7_memory();
     "qec_regs": test_regs();
+    "qec_random_mix": test_random_mix();
+    "qec_random_clear": test_random_clear();
+    "qec_random_ops": test_random_ops();
     default: begin
       errors++;
       $error("unknown test %s", name);

@@ -382,11 +382,12 @@ module tb_qec;
         if (s_axis_syn_tuser[SYN_FINAL] && stream_open) stream_open = 0;
       end
 
-      // nothing new is presented in the clear cycle
-      if (ctrl_cycle == cycle && ctrl_action[0] &&
+      // Nothing is loaded into an output register in the clear cycle, so no beat is first
+      // presented in the cycle after it. One first presented in the clear cycle was loaded before.
+      if (clear_cycle >= 0 && cycle == clear_cycle + 1 &&
           ((m_axis_op_tvalid && !op_out_waiting) || (m_axis_meas_tvalid && !meas_out_waiting))) begin
         errors++;
-        $error("a new beat presented on an output in the clear cycle %0d", cycle);
+        $error("a new beat presented on an output in cycle %0d, the first after the clear", cycle);
       end
 
       // ops first presented
@@ -506,6 +507,7 @@ module tb_qec;
 
   `include "jrb_qec_tb_tasks.svh"
   `include "jrb_qec_tb_tests.svh"
+  `include "jrb_qec_tb_tests_random.svh"
 
   initial begin
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
