@@ -20,7 +20,7 @@ all: lint test elab
 
 # the syndrome decoder block: distances linted and elaborated, and its checkers
 QEC_D := 3 5 7
-QEC_CHK := $(sort $(wildcard rtl/chk/jrb_qec_*_chk.sv)) rtl/chk/jrb_qec_bind.sv
+QEC_CHK := $(sort $(wildcard rtl/chk/jrb_qec_*_chk.sv rtl/chk/jrb_qec_*_bind.sv))
 RB_CHK := $(filter-out rtl/chk/jrb_qec_%,$(wildcard rtl/chk/*.sv))
 
 lint:

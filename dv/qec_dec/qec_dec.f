@@ -10,5 +10,5 @@ rtl/jrb_qec_dec_ring.sv
 rtl/jrb_qec_dec_corrq.sv
 rtl/jrb_qec_dec.sv
 rtl/chk/jrb_qec_dec_chk.sv
-dv/qec_dec/qec_dec_bind.sv
+rtl/chk/jrb_qec_dec_bind.sv
 dv/qec_dec/tb_qec_dec.sv

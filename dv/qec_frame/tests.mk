@@ -1,6 +1,6 @@
 QEC_FRAME_ARGS := rtl/jrb_qec_pkg.sv rtl/jrb_qec_corr_if.sv rtl/jrb_qec_flip_if.sv \
   rtl/jrb_qec_ctl_if.sv rtl/jrb_qec_frame_opq.sv rtl/jrb_qec_frame.sv rtl/jrb_qec_meas.sv \
-  rtl/chk/jrb_qec_frame_chk.sv rtl/chk/jrb_qec_meas_chk.sv dv/qec_frame/qec_frame_bind.sv \
+  rtl/chk/jrb_qec_frame_chk.sv rtl/chk/jrb_qec_meas_chk.sv rtl/chk/jrb_qec_frame_bind.sv rtl/chk/jrb_qec_meas_bind.sv \
   dv/qec_frame/tb_qec_frame.sv
 
 QEC_FRAME_TESTS := qec_frame_smoke qec_meas_smoke

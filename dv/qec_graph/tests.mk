@@ -1,5 +1,5 @@
 QEC_GRAPH_ARGS := rtl/jrb_qec_pkg.sv rtl/jrb_qec_graph_if.sv rtl/jrb_qec_graph_edge.sv \
-  rtl/jrb_qec_graph_vertex.sv rtl/jrb_qec_graph.sv rtl/chk/jrb_qec_graph_chk.sv \
+  rtl/jrb_qec_graph_vertex.sv rtl/jrb_qec_graph.sv rtl/chk/jrb_qec_graph_chk.sv rtl/chk/jrb_qec_graph_bind.sv \
   -f dv/qec_model/qec_model.f dv/qec_graph/tb_qec_graph.sv
 
 QEC_GRAPH_TESTS := qec_graph_d3 qec_graph_d5 qec_graph_d7 qec_graph_worst

@@ -1,4 +1,4 @@
-// Checker binding for the decoder testbench.
+// Binds the checker of the window decoder.
 bind jrb_qec_dec jrb_qec_dec_chk #(
     .D(D)
 ) u_dec_chk (

@@ -1,0 +1,27 @@
+// Binds the checker of the pairing unit.
+bind jrb_qec_meas jrb_qec_meas_chk u_meas_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (ctl.clear),
+    .s_valid     (s_axis_meas_tvalid),
+    .s_ready     (s_axis_meas_tready),
+    .m_valid     (m_axis_meas_tvalid),
+    .m_ready     (m_axis_meas_tready),
+    .m_data      (m_axis_meas_tdata),
+    .reserve     (flip.reserve),
+    .room        (flip.room),
+    .fill        (flip.fill),
+    .res_ptr     (res_ptr),
+    .fill_ptr    (fill_ptr),
+    .head_ptr    (head_ptr),
+    .raw_wr_ptr  (raw_wr_ptr),
+    .raw_rd_ptr  (raw_rd_ptr),
+    .pending     (pending),
+    .flipq_level (ctl.flipq_level),
+    .outq_level  (ctl.outq_level),
+    .pair        (pair),
+    .take        (take),
+    .unpaired    (unpaired),
+    .drop_discard(drop_discard),
+    .discard_owed(discard_left != '0)
+);
