@@ -1,9 +1,9 @@
 // WINDOW TIME, THROUGHPUT AND LATENCY
-// worst-case window time of the specification at D: 2 + 5 + (D-1)(3N+3) + (D-1) + R + 1, R = W
+// worst-case window time of the specification at D: 1 + 4 + (D-1)(3N+3) + 2 + R, R = W
 function automatic int window_bound();
   int n;
   n = 2 * D * S;
-  return 2 + 5 + (D - 1) * (3 * n + 3) + (D - 1) + 2 * D + 1;
+  return 1 + 4 + (D - 1) * (3 * n + 3) + 2 + 2 * D;
 endfunction
 
 task automatic read_window_max(output logic [31:0] x_max, output logic [31:0] z_max);
