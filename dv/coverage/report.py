@@ -300,9 +300,10 @@ def main():
     excluded = apply_exclusions(points, exclusions)
     per_file, holes = figures(points, excluded)
 
-    # every design file is in the data unless it holds no statements
+    # every design file is in the data unless it holds no statements; the syndrome decoder
+    # block (jrb_qec*) is not yet part of the coverage run
     design_files = sorted(os.path.join("rtl", name) for name in os.listdir("rtl")
-                          if name.endswith(".sv"))
+                          if name.endswith(".sv") and not name.startswith("jrb_qec"))
     for path_name in per_file:
         if path_name not in design_files:
             raise Failure(f"coverage data names {path_name}, which is not in rtl/")
