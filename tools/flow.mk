@@ -11,8 +11,8 @@ GL_SIM = tools/run_gl.sh
 GL_LIBRARY = $(addprefix -v ,$(1))
 
 # Equivalence check of one netlist against the RTL:
-# $(call EQCHECK,RUN_DIR,TOP,NETLIST,STAGES,FILE_LIST,SOURCES)
-EQCHECK = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) $(6)
+# $(call EQUIV,RUN_DIR,TOP,NETLIST,STAGES,FILE_LIST,SOURCES)
+EQUIV = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) $(6)
 
 # Synthesis of a small unit with the stages that the equivalence check reads:
 # $(call EQ_TRIAL_SYNTH,TOP,NETLIST,STAGES,SDC,SOURCES)
