@@ -51,40 +51,40 @@ gl-reset:
 
 # EQUIVALENCE CHECK
 # Outside make test. Each routed netlist of make pnr is proved equal to the RTL of its unit
-# wrapper, with the stages of its own synthesis as hints. make eqcheck-UNIT checks one unit,
-# and make eqcheck-trial runs the same check on a small unit that it synthesizes itself, then
+# wrapper, with the stages of its own synthesis as hints. make equiv-UNIT checks one unit,
+# and make equiv-trial runs the same check on a small unit that it synthesizes itself, then
 # on a copy of that netlist with one gate changed, which must fail.
-EQ_DIR := $(BUILD)/eqcheck
+EQ_DIR := $(BUILD)/equiv
 EQ_PNR_DIR ?= $(BUILD)/pnr
 EQ_UNITS ?= host ctrl rand cliff1 cliff2 emit demod disc stats
 EQ_ROUTED = $(EQ_PNR_DIR)/$(1)/flow/results/asap7/jrb_$(1)_pnr/base/6_final.v
 EQ_TRIAL_TOP := jrb_host_axil
 EQ_TRIAL_DIR := $(EQ_DIR)/trial
 
-.PHONY: eqcheck eqcheck-trial
+.PHONY: equiv equiv-trial
 
-eqcheck:
+equiv:
 	@mkdir -p $(EQ_DIR)
 	@failed=""; for unit in $(EQ_UNITS); do \
-	  $(MAKE) -s --no-print-directory eqcheck-$$unit > /dev/null || failed="$$failed $$unit"; \
+	  $(MAKE) -s --no-print-directory equiv-$$unit > /dev/null || failed="$$failed $$unit"; \
 	done; \
 	echo "equivalence of the routed netlists:"; \
 	for unit in $(EQ_UNITS); do echo "  $$unit: $$(cat $(EQ_DIR)/$$unit/verdict 2>/dev/null || echo 'fail: no verdict')"; done; \
 	[ -z "$$failed" ] || { echo "equivalence check failed:$$failed"; exit 1; }
 
-eqcheck-trial:
+equiv-trial:
 	@rm -rf $(EQ_TRIAL_DIR)/synth
 	@mkdir -p $(EQ_TRIAL_DIR)/synth
 	@$(call EQ_TRIAL_SYNTH,$(EQ_TRIAL_TOP),$(EQ_TRIAL_DIR)/synth/$(EQ_TRIAL_TOP).v,$(EQ_TRIAL_DIR)/synth/stages,syn/jrb_top.sdc,rtl/jrb_pkg.sv rtl/$(EQ_TRIAL_TOP).sv) \
 	  > $(EQ_TRIAL_DIR)/synth/synth.log 2>&1 \
 	  || { tail -5 $(EQ_TRIAL_DIR)/synth/synth.log; echo "FAIL: synthesis of $(EQ_TRIAL_TOP)"; exit 1; }
-	@$(call EQCHECK,$(EQ_TRIAL_DIR)/netlist,$(EQ_TRIAL_TOP),$(EQ_TRIAL_DIR)/synth/$(EQ_TRIAL_TOP).v,$(EQ_TRIAL_DIR)/synth/stages,none,rtl/jrb_pkg.sv rtl/$(EQ_TRIAL_TOP).sv)
+	@$(call EQUIV,$(EQ_TRIAL_DIR)/netlist,$(EQ_TRIAL_TOP),$(EQ_TRIAL_DIR)/synth/$(EQ_TRIAL_TOP).v,$(EQ_TRIAL_DIR)/synth/stages,none,rtl/jrb_pkg.sv rtl/$(EQ_TRIAL_TOP).sv)
 	@python3 dv/gatelevel/plant_gate.py $(EQ_TRIAL_DIR)/synth/$(EQ_TRIAL_TOP).v $(EQ_TRIAL_DIR)/synth/planted.v
-	@$(call EQCHECK,$(EQ_TRIAL_DIR)/planted,$(EQ_TRIAL_TOP),$(EQ_TRIAL_DIR)/synth/planted.v,$(EQ_TRIAL_DIR)/synth/stages,none,rtl/jrb_pkg.sv rtl/$(EQ_TRIAL_TOP).sv) || true
+	@$(call EQUIV,$(EQ_TRIAL_DIR)/planted,$(EQ_TRIAL_TOP),$(EQ_TRIAL_DIR)/synth/planted.v,$(EQ_TRIAL_DIR)/synth/stages,none,rtl/jrb_pkg.sv rtl/$(EQ_TRIAL_TOP).sv) || true
 	@grep -q 'not equivalent' $(EQ_TRIAL_DIR)/planted/verdict \
 	  && echo "pass: the netlist with a changed gate was found not equivalent" \
 	  || { echo "FAIL: the netlist with a changed gate was not found different"; exit 1; }
 
-eqcheck-%:
+equiv-%:
 	@mkdir -p $(EQ_DIR)
-	@$(call EQCHECK,$(EQ_DIR)/$*,jrb_$*_pnr,$(call EQ_ROUTED,$*),$(EQ_PNR_DIR)/$*/synth/stages,rtl/jrb_top.f,syn/pnr/jrb_$*_pnr.sv)
+	@$(call EQUIV,$(EQ_DIR)/$*,jrb_$*_pnr,$(call EQ_ROUTED,$*),$(EQ_PNR_DIR)/$*/synth/stages,rtl/jrb_top.f,syn/pnr/jrb_$*_pnr.sv)
