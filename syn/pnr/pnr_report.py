@@ -106,7 +106,7 @@ def main():
         sys.exit(__doc__)
     pnr_dir = Path(sys.argv[1])
     header = (
-        f"{'unit':8} {'cells':>7} {'macros':>6} {'area um2':>9} {'util':>5} "
+        f"{'unit':10} {'cells':>7} {'macros':>6} {'area um2':>9} {'util':>5} "
         f"{'setup WC':>9} {'setup BC':>9} {'hold WC':>8} {'hold BC':>8} "
         f"{'TNS ps':>7} {'DRC':>4} {'unrouted':>8} {'time s':>7}  result"
     )
@@ -116,12 +116,12 @@ def main():
         try:
             row = unit_row(pnr_dir, unit)
         except (Missing, ValueError, json.JSONDecodeError) as error:
-            print(f"{unit:8} no result: {error}")
+            print(f"{unit:10} no result: {error}")
             failed.append(unit)
             continue
         tns = row["tns_WC"] + row["tns_BC"]
         print(
-            f"{unit:8} {row['cells']:>7} {row['macros']:>6} {row['area']:>9.1f} "
+            f"{unit:10} {row['cells']:>7} {row['macros']:>6} {row['area']:>9.1f} "
             f"{row['util']:>5.2f} {row['setup_WC']:>9.1f} {row['setup_BC']:>9.1f} "
             f"{row['hold_WC']:>8.1f} {row['hold_BC']:>8.1f} {tns:>7.1f} "
             f"{row['drc']:>4} {row['unrouted']:>8} {row['time']:>7.0f}  "
