@@ -56,21 +56,30 @@ gl-reset:
 # on a copy of that netlist with one gate changed, which must fail.
 EQ_DIR := $(BUILD)/equiv
 EQ_PNR_DIR ?= $(BUILD)/pnr
-EQ_UNITS ?= host ctrl rand cliff1 cliff2 emit demod disc stats
+EQ_QEC_UNITS := qec_host qec_front qec_frame qec_meas qec_dec_x qec_dec_z
+EQ_UNITS ?= host ctrl rand cliff1 cliff2 emit demod disc stats $(EQ_QEC_UNITS)
 EQ_ROUTED = $(EQ_PNR_DIR)/$(1)/flow/results/asap7/jrb_$(1)_pnr/base/6_final.v
+EQ_FILE_LIST = $(if $(filter qec_%,$(1)),rtl/jrb_qec.f,rtl/jrb_top.f)
 EQ_TRIAL_TOP := jrb_host_axil
 EQ_TRIAL_DIR := $(EQ_DIR)/trial
 
-.PHONY: equiv equiv-trial
+.PHONY: equiv equiv-qec equiv-trial
 
-equiv:
-	@mkdir -p $(EQ_DIR)
-	@failed=""; for unit in $(EQ_UNITS); do \
+# every unit in turn, then the verdicts; a unit that fails does not stop the others
+EQ_LOOP = mkdir -p $(EQ_DIR); \
+	failed=""; for unit in $(1); do \
 	  $(MAKE) -s --no-print-directory equiv-$$unit > /dev/null || failed="$$failed $$unit"; \
 	done; \
 	echo "equivalence of the routed netlists:"; \
-	for unit in $(EQ_UNITS); do echo "  $$unit: $$(cat $(EQ_DIR)/$$unit/verdict 2>/dev/null || echo 'fail: no verdict')"; done; \
+	for unit in $(1); do echo "  $$unit: $$(cat $(EQ_DIR)/$$unit/verdict 2>/dev/null || echo 'fail: no verdict')"; done; \
 	[ -z "$$failed" ] || { echo "equivalence check failed:$$failed"; exit 1; }
+
+equiv:
+	@$(call EQ_LOOP,$(EQ_UNITS))
+
+# the decoder block alone
+equiv-qec:
+	@$(call EQ_LOOP,$(EQ_QEC_UNITS))
 
 equiv-trial:
 	@rm -rf $(EQ_TRIAL_DIR)/synth
@@ -87,4 +96,4 @@ equiv-trial:
 
 equiv-%:
 	@mkdir -p $(EQ_DIR)
-	@$(call EQUIV,$(EQ_DIR)/$*,jrb_$*_pnr,$(call EQ_ROUTED,$*),$(EQ_PNR_DIR)/$*/synth/stages,rtl/jrb_top.f,syn/pnr/jrb_$*_pnr.sv)
+	@$(call EQUIV,$(EQ_DIR)/$*,jrb_$*_pnr,$(call EQ_ROUTED,$*),$(EQ_PNR_DIR)/$*/synth/stages,$(call EQ_FILE_LIST,$*),syn/pnr/jrb_$*_pnr.sv)
