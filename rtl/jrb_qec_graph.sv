@@ -123,6 +123,10 @@ module jrb_qec_graph
   logic [NV-1:0][NSLOT-1:0] vertex_parent;
   logic [NV-1:0] vertex_parity;
   logic [NV-1:0] vertex_active;
+  logic [NV-1:0][ID_W-1:0] vertex_mid_id;  // after the first step of the cycle
+  logic [NV-1:0][NSLOT-1:0] vertex_mid_parent;
+  logic [NV-1:0] vertex_mid_parity;
+  logic [NV-1:0] vertex_mid_active;
   logic [NV-1:0] vertex_changed;
   logic [W*NDATA-1:0] data_full;  // row r, qubit q at r*NDATA + q
   logic [NV-1:0] up_full;  // from (r, s) to (r+1, s) or the boundary above
@@ -151,6 +155,10 @@ module jrb_qec_graph
       logic [NSLOT-1:0]           slot_child;
       logic [NSLOT-1:0]           slot_parity;
       logic [NSLOT-1:0]           slot_active;
+      logic [NSLOT-1:0][ID_W-1:0] mid_id;
+      logic [NSLOT-1:0]           mid_child;
+      logic [NSLOT-1:0]           mid_parity;
+      logic [NSLOT-1:0]           mid_active;
 
       // data-qubit slots
       for (genvar k = 0; k < 4; k++) begin : g_qubit
@@ -163,12 +171,20 @@ module jrb_qec_graph
           assign slot_child[k]  = 1'b0;
           assign slot_parity[k] = 1'b0;
           assign slot_active[k] = 1'b0;
+          assign mid_id[k]      = '0;
+          assign mid_child[k]   = 1'b0;
+          assign mid_parity[k]  = 1'b0;
+          assign mid_active[k]  = 1'b0;
         end else if (OTHER == NONE) begin : g_boundary
           assign slot_full[k]   = data_full[r*NDATA+int'(Q)];
           assign slot_id[k]     = '0;
           assign slot_child[k]  = 1'b0;
           assign slot_parity[k] = 1'b0;
           assign slot_active[k] = 1'b0;
+          assign mid_id[k]      = '0;
+          assign mid_child[k]   = 1'b0;
+          assign mid_parity[k]  = 1'b0;
+          assign mid_active[k]  = 1'b0;
         end else begin : g_neighbor
           localparam int unsigned NEIGHBOR = r * S + int'(OTHER);
           localparam logic [CODE_W-1:0] BACK =
@@ -178,6 +194,10 @@ module jrb_qec_graph
           assign slot_child[k]  = vertex_parent[NEIGHBOR][int'(BACK)];
           assign slot_parity[k] = vertex_parity[NEIGHBOR];
           assign slot_active[k] = vertex_active[NEIGHBOR];
+          assign mid_id[k]      = vertex_mid_id[NEIGHBOR];
+          assign mid_child[k]   = vertex_mid_parent[NEIGHBOR][int'(BACK)];
+          assign mid_parity[k]  = vertex_mid_parity[NEIGHBOR];
+          assign mid_active[k]  = vertex_mid_active[NEIGHBOR];
         end
       end
 
@@ -188,12 +208,20 @@ module jrb_qec_graph
         assign slot_child[SLOT_DOWN]  = 1'b0;
         assign slot_parity[SLOT_DOWN] = 1'b0;
         assign slot_active[SLOT_DOWN] = 1'b0;
+        assign mid_id[SLOT_DOWN]      = '0;
+        assign mid_child[SLOT_DOWN]   = 1'b0;
+        assign mid_parity[SLOT_DOWN]  = 1'b0;
+        assign mid_active[SLOT_DOWN]  = 1'b0;
       end else begin : g_down_neighbor
         assign slot_full[SLOT_DOWN]   = up_full[V-S];
         assign slot_id[SLOT_DOWN]     = vertex_id[V-S];
         assign slot_child[SLOT_DOWN]  = vertex_parent[V-S][SLOT_UP];
         assign slot_parity[SLOT_DOWN] = vertex_parity[V-S];
         assign slot_active[SLOT_DOWN] = vertex_active[V-S];
+        assign mid_id[SLOT_DOWN]      = vertex_mid_id[V-S];
+        assign mid_child[SLOT_DOWN]   = vertex_mid_parent[V-S][SLOT_UP];
+        assign mid_parity[SLOT_DOWN]  = vertex_mid_parity[V-S];
+        assign mid_active[SLOT_DOWN]  = vertex_mid_active[V-S];
       end
 
       // up slot
@@ -205,33 +233,49 @@ module jrb_qec_graph
         assign slot_child[SLOT_UP]  = 1'b0;
         assign slot_parity[SLOT_UP] = 1'b0;
         assign slot_active[SLOT_UP] = 1'b0;
+        assign mid_id[SLOT_UP]      = '0;
+        assign mid_child[SLOT_UP]   = 1'b0;
+        assign mid_parity[SLOT_UP]  = 1'b0;
+        assign mid_active[SLOT_UP]  = 1'b0;
       end else begin : g_up_neighbor
         assign slot_full[SLOT_UP]   = up_full[V];
         assign slot_id[SLOT_UP]     = vertex_id[V+S];
         assign slot_child[SLOT_UP]  = vertex_parent[V+S][SLOT_DOWN];
         assign slot_parity[SLOT_UP] = vertex_parity[V+S];
         assign slot_active[SLOT_UP] = vertex_active[V+S];
+        assign mid_id[SLOT_UP]      = vertex_mid_id[V+S];
+        assign mid_child[SLOT_UP]   = vertex_mid_parent[V+S][SLOT_DOWN];
+        assign mid_parity[SLOT_UP]  = vertex_mid_parity[V+S];
+        assign mid_active[SLOT_UP]  = vertex_mid_active[V+S];
       end
 
       jrb_qec_graph_vertex #(
           .ID_W(ID_W)
       ) u_vertex (
-          .clk            (clk),
-          .own_id         (ID_W'(V + 1)),
-          .capture        (graph.start),
-          .defect_in      (graph.defects[V]),
-          .load           (load_q),
-          .present        (row_present[r]),
-          .edge_full      (slot_full),
-          .neighbor_id    (slot_id),
-          .neighbor_child (slot_child),
-          .neighbor_parity(slot_parity),
-          .neighbor_active(slot_active),
-          .id             (vertex_id[V]),
-          .parent         (vertex_parent[V]),
-          .parity         (vertex_parity[V]),
-          .active         (vertex_active[V]),
-          .changed        (vertex_changed[V])
+          .clk                (clk),
+          .own_id             (ID_W'(V + 1)),
+          .capture            (graph.start),
+          .defect_in          (graph.defects[V]),
+          .load               (load_q),
+          .present            (row_present[r]),
+          .edge_full          (slot_full),
+          .neighbor_id        (slot_id),
+          .neighbor_child     (slot_child),
+          .neighbor_parity    (slot_parity),
+          .neighbor_active    (slot_active),
+          .neighbor_mid_id    (mid_id),
+          .neighbor_mid_child (mid_child),
+          .neighbor_mid_parity(mid_parity),
+          .neighbor_mid_active(mid_active),
+          .id                 (vertex_id[V]),
+          .parent             (vertex_parent[V]),
+          .parity             (vertex_parity[V]),
+          .active             (vertex_active[V]),
+          .mid_id             (vertex_mid_id[V]),
+          .mid_parent         (vertex_mid_parent[V]),
+          .mid_parity         (vertex_mid_parity[V]),
+          .mid_active         (vertex_mid_active[V]),
+          .changed            (vertex_changed[V])
       );
     end
   end
@@ -306,7 +350,8 @@ module jrb_qec_graph
   end
 
   // STABILITY
-  // The row flags are registered, so a step is judged one cycle after it ran.
+  // The row flags are registered, so a cycle's steps are judged one cycle
+  // after they ran.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row_changed <= '0;

@@ -1,4 +1,4 @@
-// One stabilizer vertex of the decoding graph, one relaxation step a cycle.
+// One stabilizer vertex of the decoding graph, two relaxation steps a cycle.
 module jrb_qec_graph_vertex #(
     parameter  int unsigned ID_W  = 7,
     localparam int unsigned NSLOT = 6
@@ -11,64 +11,114 @@ module jrb_qec_graph_vertex #(
     input  logic                       present,
     input  logic [NSLOT-1:0]           edge_full,
     input  logic [NSLOT-1:0][ID_W-1:0] neighbor_id,
-    input  logic [NSLOT-1:0]           neighbor_child,   // neighbor's parent edge is this slot
+    input  logic [NSLOT-1:0]           neighbor_child,       // neighbor's parent edge is this slot
     input  logic [NSLOT-1:0]           neighbor_parity,
     input  logic [NSLOT-1:0]           neighbor_active,
+    input  logic [NSLOT-1:0][ID_W-1:0] neighbor_mid_id,      // neighbor after its first step
+    input  logic [NSLOT-1:0]           neighbor_mid_child,
+    input  logic [NSLOT-1:0]           neighbor_mid_parity,
+    input  logic [NSLOT-1:0]           neighbor_mid_active,
     output logic [ ID_W-1:0]           id,
-    output logic [NSLOT-1:0]           parent,           // one-hot slot, zero for a root
+    output logic [NSLOT-1:0]           parent,               // one-hot slot, zero for a root
     output logic                       parity,
     output logic                       active,
+    output logic [ ID_W-1:0]           mid_id,               // after the first step
+    output logic [NSLOT-1:0]           mid_parent,
+    output logic                       mid_parity,
+    output logic                       mid_active,
     output logic                       changed
 );
+
+  typedef struct packed {
+    logic [ID_W-1:0]  id;
+    logic [NSLOT-1:0] parent;
+    logic             parity;
+    logic             active;
+  } state_t;
 
   typedef struct packed {
     logic [ID_W-1:0]  id;
     logic [NSLOT-1:0] slot;
   } pick_t;
 
-  // the left candidate wins a tie, so the lowest slot holding the minimum is kept
+  // the left candidate wins a tie, so the first minimum in slot order is kept
   function automatic pick_t lower(input pick_t left, input pick_t right);
     return (left.id <= right.id) ? left : right;
   endfunction
 
-  // CANDIDATES
-  // A slot that is not full offers all ones, which is above every id.
-  pick_t [NSLOT-1:0] candidate;
+  // One synchronous step. The vertex's own id and parent go in as the first
+  // candidate, so a tie with a neighbor keeps them and the minimum tree gives
+  // the next id and parent without a separate compare.
+  function automatic state_t relax(
+      input logic [ID_W-1:0] from_id, input logic [NSLOT-1:0] from_parent, input logic from_parity,
+      input logic own_defect, input logic in_window, input logic [NSLOT-1:0] full,
+      input logic [NSLOT-1:0][ID_W-1:0] near_id, input logic [NSLOT-1:0] near_child,
+      input logic [NSLOT-1:0] near_parity, input logic [NSLOT-1:0] near_active);
+    pick_t  [NSLOT:0] candidate;
+    pick_t            low;
+    pick_t            high;
+    pick_t            best;
+    state_t           next;
 
-  always_comb begin
+    // candidates, a slot that is not full offers all ones
+    candidate[0] = '{id: from_id, slot: from_parent};
     for (int k = 0; k < NSLOT; k++) begin
-      candidate[k].id   = neighbor_id[k] | {ID_W{~edge_full[k]}};
-      candidate[k].slot = NSLOT'(1) << k;
+      candidate[k+1] = '{id: near_id[k] | {ID_W{~full[k]}}, slot: NSLOT'(1) << k};
     end
-  end
 
-  // MINIMUM TREE
-  pick_t pair_low;
-  pick_t pair_mid;
-  pick_t pair_high;
-  pick_t quad;
-  pick_t best;
+    // minimum tree
+    low         = lower(lower(candidate[0], candidate[1]), lower(candidate[2], candidate[3]));
+    high        = lower(lower(candidate[4], candidate[5]), candidate[6]);
+    best        = lower(low, high);
 
-  assign pair_low  = lower(candidate[0], candidate[1]);
-  assign pair_mid  = lower(candidate[2], candidate[3]);
-  assign pair_high = lower(candidate[4], candidate[5]);
-  assign quad      = lower(pair_low, pair_mid);
-  assign best      = lower(quad, pair_high);
+    // next state
+    next.id     = best.id;
+    next.parent = best.slot;
+    next.parity = in_window & (own_defect ^ (^(near_child & near_parity)));
+    next.active = in_window & ((from_parent == '0) ? from_parity : |(from_parent & near_active));
+    return next;
+  endfunction
 
-  // STEP
-  logic             defect;
-  logic             take;
-  logic [ ID_W-1:0] id_next;
-  logic [NSLOT-1:0] parent_next;
-  logic             parity_next;
-  logic             active_next;
+  // STEPS
+  logic   defect;
+  state_t first;
+  state_t second;
 
-  assign take        = best.id < id;
-  assign id_next     = take ? best.id : id;
-  assign parent_next = take ? best.slot : parent;
-  assign parity_next = present & (defect ^ (^(neighbor_child & neighbor_parity)));
-  assign active_next = present & ((parent == '0) ? parity : |(parent & neighbor_active));
-  assign changed     = take | (parity_next ^ parity) | (active_next ^ active);
+  assign first = relax(
+      id,
+      parent,
+      parity,
+      defect,
+      present,
+      edge_full,
+      neighbor_id,
+      neighbor_child,
+      neighbor_parity,
+      neighbor_active
+  );
+
+  assign second = relax(
+      first.id,
+      first.parent,
+      first.parity,
+      defect,
+      present,
+      edge_full,
+      neighbor_mid_id,
+      neighbor_mid_child,
+      neighbor_mid_parity,
+      neighbor_mid_active
+  );
+
+  assign mid_id = first.id;
+  assign mid_parent = first.parent;
+  assign mid_parity = first.parity;
+  assign mid_active = first.active;
+
+  // A step from a fixed point changes nothing, so the second step can only
+  // change a cycle that the first step already changed. The first step's flag
+  // therefore stands for both and stays off the path through both trees.
+  assign changed = (first.id != id) | (first.parity ^ parity) | (first.active ^ active);
 
   // STATE
   always_ff @(posedge clk) begin
@@ -82,10 +132,10 @@ module jrb_qec_graph_vertex #(
       parity <= present & defect;
       active <= present & defect;
     end else begin
-      id     <= id_next;
-      parent <= parent_next;
-      parity <= parity_next;
-      active <= active_next;
+      id     <= second.id;
+      parent <= second.parent;
+      parity <= second.parity;
+      active <= second.active;
     end
   end
 
