@@ -25,3 +25,14 @@ foreach net [[ord::get_db_block] getNets] {
 puts $corner_report "signal_nets $signal_nets"
 puts $corner_report "unrouted_nets $unrouted"
 close $corner_report
+
+# FEED-THROUGH PATHS
+# A path from an input port to an output port is timed in a unit run only
+# against the two port budgets, so the worst one from a data input and the
+# worst one from rst_n at the slow corner are kept for the notes.
+set feed_report $::env(REPORTS_DIR)/6_feedthrough.rpt
+set feed_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+report_checks -from $feed_inputs -to [all_outputs] -corner WC -path_delay max \
+  -format full > $feed_report
+report_checks -from [get_ports rst_n] -to [all_outputs] -corner WC -path_delay max \
+  -format full >> $feed_report
