@@ -16,7 +16,8 @@ module jrb_qec_graph
   localparam int unsigned C = D;
   localparam int unsigned NDATA = D * D;
   localparam int unsigned NV = W * S;  // vertices, boundary not counted
-  localparam int unsigned ID_W = $clog2(NV + 2);  // all ones stays above every id
+  localparam int unsigned ID_W = $clog2(NV + 2);
+  localparam int unsigned KEY_W = 3 * (ID_W / 2) + ID_W % 2;  // id in the vertex's key form
   localparam int unsigned NSLOT = 6;
   localparam int unsigned SLOT_DOWN = 4;
   localparam int unsigned SLOT_UP = 5;
@@ -119,11 +120,11 @@ module jrb_qec_graph
   logic [W-1:0] row_active;
 
   // VERTEX AND EDGE STATE
-  logic [NV-1:0][ID_W-1:0] vertex_id;
+  logic [NV-1:0][KEY_W-1:0] vertex_key;
   logic [NV-1:0][NSLOT-1:0] vertex_parent;
   logic [NV-1:0] vertex_parity;
   logic [NV-1:0] vertex_active;
-  logic [NV-1:0][ID_W-1:0] vertex_mid_id;  // after the first step of the cycle
+  logic [NV-1:0][KEY_W-1:0] vertex_mid_key;  // after the first step of the cycle
   logic [NV-1:0][NSLOT-1:0] vertex_mid_parent;
   logic [NV-1:0] vertex_mid_parity;
   logic [NV-1:0] vertex_mid_active;
@@ -150,15 +151,15 @@ module jrb_qec_graph
     for (genvar s = 0; s < S; s++) begin : g_stab
       localparam int unsigned V = r * S + s;
 
-      logic [NSLOT-1:0]           slot_full;
-      logic [NSLOT-1:0][ID_W-1:0] slot_id;
-      logic [NSLOT-1:0]           slot_child;
-      logic [NSLOT-1:0]           slot_parity;
-      logic [NSLOT-1:0]           slot_active;
-      logic [NSLOT-1:0][ID_W-1:0] mid_id;
-      logic [NSLOT-1:0]           mid_child;
-      logic [NSLOT-1:0]           mid_parity;
-      logic [NSLOT-1:0]           mid_active;
+      logic [NSLOT-1:0]            slot_full;
+      logic [NSLOT-1:0][KEY_W-1:0] slot_key;
+      logic [NSLOT-1:0]            slot_child;
+      logic [NSLOT-1:0]            slot_parity;
+      logic [NSLOT-1:0]            slot_active;
+      logic [NSLOT-1:0][KEY_W-1:0] mid_key;
+      logic [NSLOT-1:0]            mid_child;
+      logic [NSLOT-1:0]            mid_parity;
+      logic [NSLOT-1:0]            mid_active;
 
       // data-qubit slots
       for (genvar k = 0; k < 4; k++) begin : g_qubit
@@ -167,21 +168,21 @@ module jrb_qec_graph
 
         if (Q == NONE) begin : g_absent
           assign slot_full[k]   = 1'b0;
-          assign slot_id[k]     = '0;
+          assign slot_key[k]    = '0;
           assign slot_child[k]  = 1'b0;
           assign slot_parity[k] = 1'b0;
           assign slot_active[k] = 1'b0;
-          assign mid_id[k]      = '0;
+          assign mid_key[k]     = '0;
           assign mid_child[k]   = 1'b0;
           assign mid_parity[k]  = 1'b0;
           assign mid_active[k]  = 1'b0;
         end else if (OTHER == NONE) begin : g_boundary
           assign slot_full[k]   = data_full[r*NDATA+int'(Q)];
-          assign slot_id[k]     = '0;
+          assign slot_key[k]    = '0;
           assign slot_child[k]  = 1'b0;
           assign slot_parity[k] = 1'b0;
           assign slot_active[k] = 1'b0;
-          assign mid_id[k]      = '0;
+          assign mid_key[k]     = '0;
           assign mid_child[k]   = 1'b0;
           assign mid_parity[k]  = 1'b0;
           assign mid_active[k]  = 1'b0;
@@ -190,11 +191,11 @@ module jrb_qec_graph
           localparam logic [CODE_W-1:0] BACK =
               (QUBIT_STAB[Q][0] == OTHER) ? QUBIT_SLOT[Q][0] : QUBIT_SLOT[Q][1];
           assign slot_full[k]   = data_full[r*NDATA+int'(Q)];
-          assign slot_id[k]     = vertex_id[NEIGHBOR];
+          assign slot_key[k]    = vertex_key[NEIGHBOR];
           assign slot_child[k]  = vertex_parent[NEIGHBOR][int'(BACK)];
           assign slot_parity[k] = vertex_parity[NEIGHBOR];
           assign slot_active[k] = vertex_active[NEIGHBOR];
-          assign mid_id[k]      = vertex_mid_id[NEIGHBOR];
+          assign mid_key[k]     = vertex_mid_key[NEIGHBOR];
           assign mid_child[k]   = vertex_mid_parent[NEIGHBOR][int'(BACK)];
           assign mid_parity[k]  = vertex_mid_parity[NEIGHBOR];
           assign mid_active[k]  = vertex_mid_active[NEIGHBOR];
@@ -204,21 +205,21 @@ module jrb_qec_graph
       // down slot
       if (r == 0) begin : g_down_boundary
         assign slot_full[SLOT_DOWN]   = down_full[s];
-        assign slot_id[SLOT_DOWN]     = '0;
+        assign slot_key[SLOT_DOWN]    = '0;
         assign slot_child[SLOT_DOWN]  = 1'b0;
         assign slot_parity[SLOT_DOWN] = 1'b0;
         assign slot_active[SLOT_DOWN] = 1'b0;
-        assign mid_id[SLOT_DOWN]      = '0;
+        assign mid_key[SLOT_DOWN]     = '0;
         assign mid_child[SLOT_DOWN]   = 1'b0;
         assign mid_parity[SLOT_DOWN]  = 1'b0;
         assign mid_active[SLOT_DOWN]  = 1'b0;
       end else begin : g_down_neighbor
         assign slot_full[SLOT_DOWN]   = up_full[V-S];
-        assign slot_id[SLOT_DOWN]     = vertex_id[V-S];
+        assign slot_key[SLOT_DOWN]    = vertex_key[V-S];
         assign slot_child[SLOT_DOWN]  = vertex_parent[V-S][SLOT_UP];
         assign slot_parity[SLOT_DOWN] = vertex_parity[V-S];
         assign slot_active[SLOT_DOWN] = vertex_active[V-S];
-        assign mid_id[SLOT_DOWN]      = vertex_mid_id[V-S];
+        assign mid_key[SLOT_DOWN]     = vertex_mid_key[V-S];
         assign mid_child[SLOT_DOWN]   = vertex_mid_parent[V-S][SLOT_UP];
         assign mid_parity[SLOT_DOWN]  = vertex_mid_parity[V-S];
         assign mid_active[SLOT_DOWN]  = vertex_mid_active[V-S];
@@ -229,21 +230,21 @@ module jrb_qec_graph
       // parent, so it stands for the boundary above the top row.
       if (r == W - 1) begin : g_up_boundary
         assign slot_full[SLOT_UP]   = up_full[V];
-        assign slot_id[SLOT_UP]     = '0;
+        assign slot_key[SLOT_UP]    = '0;
         assign slot_child[SLOT_UP]  = 1'b0;
         assign slot_parity[SLOT_UP] = 1'b0;
         assign slot_active[SLOT_UP] = 1'b0;
-        assign mid_id[SLOT_UP]      = '0;
+        assign mid_key[SLOT_UP]     = '0;
         assign mid_child[SLOT_UP]   = 1'b0;
         assign mid_parity[SLOT_UP]  = 1'b0;
         assign mid_active[SLOT_UP]  = 1'b0;
       end else begin : g_up_neighbor
         assign slot_full[SLOT_UP]   = up_full[V];
-        assign slot_id[SLOT_UP]     = vertex_id[V+S];
+        assign slot_key[SLOT_UP]    = vertex_key[V+S];
         assign slot_child[SLOT_UP]  = vertex_parent[V+S][SLOT_DOWN];
         assign slot_parity[SLOT_UP] = vertex_parity[V+S];
         assign slot_active[SLOT_UP] = vertex_active[V+S];
-        assign mid_id[SLOT_UP]      = vertex_mid_id[V+S];
+        assign mid_key[SLOT_UP]     = vertex_mid_key[V+S];
         assign mid_child[SLOT_UP]   = vertex_mid_parent[V+S][SLOT_DOWN];
         assign mid_parity[SLOT_UP]  = vertex_mid_parity[V+S];
         assign mid_active[SLOT_UP]  = vertex_mid_active[V+S];
@@ -259,19 +260,19 @@ module jrb_qec_graph
           .load               (load_q),
           .present            (row_present[r]),
           .edge_full          (slot_full),
-          .neighbor_id        (slot_id),
+          .neighbor_key       (slot_key),
           .neighbor_child     (slot_child),
           .neighbor_parity    (slot_parity),
           .neighbor_active    (slot_active),
-          .neighbor_mid_id    (mid_id),
+          .neighbor_mid_key   (mid_key),
           .neighbor_mid_child (mid_child),
           .neighbor_mid_parity(mid_parity),
           .neighbor_mid_active(mid_active),
-          .id                 (vertex_id[V]),
+          .key                (vertex_key[V]),
           .parent             (vertex_parent[V]),
           .parity             (vertex_parity[V]),
           .active             (vertex_active[V]),
-          .mid_id             (vertex_mid_id[V]),
+          .mid_key            (vertex_mid_key[V]),
           .mid_parent         (vertex_mid_parent[V]),
           .mid_parity         (vertex_mid_parity[V]),
           .mid_active         (vertex_mid_active[V]),

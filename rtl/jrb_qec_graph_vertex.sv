@@ -1,124 +1,153 @@
 // One stabilizer vertex of the decoding graph, two relaxation steps a cycle.
 module jrb_qec_graph_vertex #(
     parameter  int unsigned ID_W  = 7,
+    localparam int unsigned KEY_W = 3 * (ID_W / 2) + ID_W % 2,
     localparam int unsigned NSLOT = 6
 ) (
-    input  logic                       clk,
-    input  logic [ ID_W-1:0]           own_id,
-    input  logic                       capture,
-    input  logic                       defect_in,
-    input  logic                       load,
-    input  logic                       present,
-    input  logic [NSLOT-1:0]           edge_full,
-    input  logic [NSLOT-1:0][ID_W-1:0] neighbor_id,
-    input  logic [NSLOT-1:0]           neighbor_child,       // neighbor's parent edge is this slot
-    input  logic [NSLOT-1:0]           neighbor_parity,
-    input  logic [NSLOT-1:0]           neighbor_active,
-    input  logic [NSLOT-1:0][ID_W-1:0] neighbor_mid_id,      // neighbor after its first step
-    input  logic [NSLOT-1:0]           neighbor_mid_child,
-    input  logic [NSLOT-1:0]           neighbor_mid_parity,
-    input  logic [NSLOT-1:0]           neighbor_mid_active,
-    output logic [ ID_W-1:0]           id,
-    output logic [NSLOT-1:0]           parent,               // one-hot slot, zero for a root
-    output logic                       parity,
-    output logic                       active,
-    output logic [ ID_W-1:0]           mid_id,               // after the first step
-    output logic [NSLOT-1:0]           mid_parent,
-    output logic                       mid_parity,
-    output logic                       mid_active,
-    output logic                       changed
+    input  logic                        clk,
+    input  logic [ ID_W-1:0]            own_id,
+    input  logic                        capture,
+    input  logic                        defect_in,
+    input  logic                        load,
+    input  logic                        present,
+    input  logic [NSLOT-1:0]            edge_full,
+    input  logic [NSLOT-1:0][KEY_W-1:0] neighbor_key,
+    input  logic [NSLOT-1:0]            neighbor_child,       // neighbor's parent edge is this slot
+    input  logic [NSLOT-1:0]            neighbor_parity,
+    input  logic [NSLOT-1:0]            neighbor_active,
+    input  logic [NSLOT-1:0][KEY_W-1:0] neighbor_mid_key,     // neighbor after its first step
+    input  logic [NSLOT-1:0]            neighbor_mid_child,
+    input  logic [NSLOT-1:0]            neighbor_mid_parity,
+    input  logic [NSLOT-1:0]            neighbor_mid_active,
+    output logic [KEY_W-1:0]            key,                  // id in key form
+    output logic [NSLOT-1:0]            parent,               // one-hot slot, zero for a root
+    output logic                        parity,
+    output logic                        active,
+    output logic [KEY_W-1:0]            mid_key,              // after the first step
+    output logic [NSLOT-1:0]            mid_parent,
+    output logic                        mid_parity,
+    output logic                        mid_active,
+    output logic                        changed
 );
 
+  localparam int unsigned PAIRS = ID_W / 2;
+  localparam int DIGITS = PAIRS + ID_W % 2;
+
+  // KEY FORM
+  // An id is held as a key: each pair of bits, from the bottom, becomes the
+  // three thermometer bits (value > 0, > 1, > 2), and an odd top bit stays as
+  // it is. The minimum of keys then needs no carry chain within a pair.
+  function automatic logic [KEY_W-1:0] id_key(input logic [ID_W-1:0] value);
+    logic [KEY_W-1:0] result;
+    for (int p = 0; p < int'(PAIRS); p++) begin
+      result[3*p]   = value[2*p+1] | value[2*p];
+      result[3*p+1] = value[2*p+1];
+      result[3*p+2] = value[2*p+1] & value[2*p];
+    end
+    if (ID_W % 2 == 1) result[KEY_W-1] = value[ID_W-1];
+    return result;
+  endfunction
+
   typedef struct packed {
-    logic [ID_W-1:0]  id;
+    logic [KEY_W-1:0] key;
     logic [NSLOT-1:0] parent;
     logic             parity;
     logic             active;
   } state_t;
 
   typedef struct packed {
-    logic [ID_W-1:0]  id;
-    logic [NSLOT-1:0] slot;
+    logic [KEY_W-1:0] minimum;
+    logic [NSLOT:0]   remaining;  // candidates holding the minimum, the own key at bit 0
   } pick_t;
 
-  // the left candidate wins a tie, so the first minimum in slot order is kept
-  function automatic pick_t lower(input pick_t left, input pick_t right);
-    return (left.id <= right.id) ? left : right;
+  // The minimum is found one digit at a time from the top. Within a digit,
+  // each thermometer bit of the minimum is set only when every remaining
+  // candidate has it set, and a candidate drops out when it has a bit set
+  // that the minimum has clear. Working from the top lets the second step of a
+  // cycle start on the high digits of the neighbors' first-step keys before
+  // their low digits are known.
+  function automatic pick_t smallest(input logic [KEY_W-1:0] own, input logic [NSLOT-1:0] full,
+                                     input logic [NSLOT-1:0][KEY_W-1:0] near_key);
+    logic  [NSLOT:0][KEY_W-1:0] candidate;
+    logic  [NSLOT:0]            column;
+    logic  [NSLOT:0]            above;  // holds a larger digit than the minimum
+    pick_t                      pick;
+
+    // candidates, a slot that is not full takes no part
+    candidate[0] = own;
+    for (int k = 0; k < NSLOT; k++) candidate[k+1] = near_key[k];
+    pick.remaining = {full, 1'b1};
+
+    // digits, top first
+    for (int d = DIGITS - 1; d >= 0; d--) begin
+      above = '0;
+      for (int i = 3 * d; i <= ((d < int'(PAIRS)) ? 3 * d + 2 : 3 * d); i++) begin
+        for (int k = 0; k <= NSLOT; k++) column[k] = candidate[k][i];
+        pick.minimum[i] = ~|(pick.remaining & ~column);
+        above |= column & {(NSLOT + 1) {~pick.minimum[i]}};
+      end
+      pick.remaining &= ~above;
+    end
+    return pick;
   endfunction
 
-  // One synchronous step. The vertex's own id and parent go in as the first
-  // candidate, so a tie with a neighbor keeps them and the minimum tree gives
-  // the next id and parent without a separate compare.
+  // One synchronous step. The own key never drops out on a tie, so the id and
+  // parent move only to a strictly smaller neighbor id, at its lowest slot.
   function automatic state_t relax(
-      input logic [ID_W-1:0] from_id, input logic [NSLOT-1:0] from_parent, input logic from_parity,
-      input logic own_defect, input logic in_window, input logic [NSLOT-1:0] full,
-      input logic [NSLOT-1:0][ID_W-1:0] near_id, input logic [NSLOT-1:0] near_child,
+      input logic [NSLOT-1:0] from_parent, input logic from_parity, input pick_t pick,
+      input logic own_defect, input logic in_window, input logic [NSLOT-1:0] near_child,
       input logic [NSLOT-1:0] near_parity, input logic [NSLOT-1:0] near_active);
-    pick_t  [NSLOT:0] candidate;
-    pick_t            low;
-    pick_t            high;
-    pick_t            best;
-    state_t           next;
+    logic   [NSLOT-1:0] lowest;
+    state_t             next;
 
-    // candidates, a slot that is not full offers all ones
-    candidate[0] = '{id: from_id, slot: from_parent};
     for (int k = 0; k < NSLOT; k++) begin
-      candidate[k+1] = '{id: near_id[k] | {ID_W{~full[k]}}, slot: NSLOT'(1) << k};
+      lowest[k] = pick.remaining[k+1];
+      for (int j = 0; j < k; j++) lowest[k] &= ~pick.remaining[j+1];
     end
 
-    // minimum tree
-    low         = lower(lower(candidate[0], candidate[1]), lower(candidate[2], candidate[3]));
-    high        = lower(lower(candidate[4], candidate[5]), candidate[6]);
-    best        = lower(low, high);
-
-    // next state
-    next.id     = best.id;
-    next.parent = best.slot;
+    next.key    = pick.minimum;
+    next.parent = pick.remaining[0] ? from_parent : lowest;
     next.parity = in_window & (own_defect ^ (^(near_child & near_parity)));
     next.active = in_window & ((from_parent == '0) ? from_parity : |(from_parent & near_active));
     return next;
   endfunction
 
-  // STEPS
+  // FIRST STEP
   logic   defect;
+  pick_t  first_pick;
   state_t first;
-  state_t second;
 
+  assign first_pick = smallest(key, edge_full, neighbor_key);
   assign first = relax(
-      id,
-      parent,
-      parity,
-      defect,
-      present,
-      edge_full,
-      neighbor_id,
-      neighbor_child,
-      neighbor_parity,
-      neighbor_active
+      parent, parity, first_pick, defect, present, neighbor_child, neighbor_parity, neighbor_active
   );
 
+  assign mid_key = first.key;
+  assign mid_parent = first.parent;
+  assign mid_parity = first.parity;
+  assign mid_active = first.active;
+
+  // SECOND STEP
+  pick_t  second_pick;
+  state_t second;
+
+  assign second_pick = smallest(first.key, edge_full, neighbor_mid_key);
   assign second = relax(
-      first.id,
       first.parent,
       first.parity,
+      second_pick,
       defect,
       present,
-      edge_full,
-      neighbor_mid_id,
       neighbor_mid_child,
       neighbor_mid_parity,
       neighbor_mid_active
   );
 
-  assign mid_id = first.id;
-  assign mid_parent = first.parent;
-  assign mid_parity = first.parity;
-  assign mid_active = first.active;
-
-  // A step from a fixed point changes nothing, so the second step can only
-  // change a cycle that the first step already changed. The first step's flag
-  // therefore stands for both and stays off the path through both trees.
-  assign changed = (first.id != id) | (first.parity ^ parity) | (first.active ^ active);
+  // A step from a fixed point changes nothing, so when no vertex changes in
+  // the first step of a cycle, none changes in the second. The first step's
+  // flag therefore stands for the cycle and stays off the path through both
+  // steps.
+  assign changed = ~first_pick.remaining[0] | (first.parity ^ parity) | (first.active ^ active);
 
   // STATE
   always_ff @(posedge clk) begin
@@ -127,12 +156,12 @@ module jrb_qec_graph_vertex #(
 
   always_ff @(posedge clk) begin
     if (load) begin
-      id     <= present ? own_id : '0;
+      key    <= present ? id_key(own_id) : '0;
       parent <= '0;
       parity <= present & defect;
       active <= present & defect;
     end else begin
-      id     <= second.id;
+      key    <= second.key;
       parent <= second.parent;
       parity <= second.parity;
       active <= second.active;

@@ -16,7 +16,7 @@ bind jrb_qec_graph jrb_qec_graph_chk #(
     .corr         (graph.corr),
     .carry        (graph.carry),
     .load         (load_q),
-    .vertex_id    (vertex_id),
+    .vertex_key   (vertex_key),
     .vertex_parent(vertex_parent),
     .vertex_parity(vertex_parity),
     .vertex_active(vertex_active),

@@ -10,6 +10,7 @@ module jrb_qec_graph_chk
     localparam int unsigned NDATA = D * D,
     localparam int unsigned NV = W * S,
     localparam int unsigned ID_W = $clog2(NV + 2),
+    localparam int unsigned KEY_W = 3 * (ID_W / 2) + ID_W % 2,
     localparam int unsigned ROWS_W = $clog2(W + 1),
     localparam int unsigned NSLOT = 6
 ) (
@@ -26,7 +27,7 @@ module jrb_qec_graph_chk
     input logic [W*NDATA-1:0]            corr,
     input logic [      S-1:0]            carry,
     input logic                          load,           // vertices take their start values
-    input logic [     NV-1:0][ ID_W-1:0] vertex_id,
+    input logic [     NV-1:0][KEY_W-1:0] vertex_key,     // thermometer digits of each id
     input logic [     NV-1:0][NSLOT-1:0] vertex_parent,  // one-hot slot
     input logic [     NV-1:0]            vertex_parity,
     input logic [     NV-1:0]            vertex_active,
@@ -96,21 +97,46 @@ module jrb_qec_graph_chk
     return up_full[v];
   endfunction
 
+  // KEYS
+  // Each pair of id bits is kept as the thermometer bits (value > 0, > 1,
+  // > 2), and an odd top bit as it is.
+  function automatic logic key_valid(input logic [KEY_W-1:0] key);
+    for (int p = 0; p < int'(ID_W / 2); p++) begin
+      if (key[3*p+2] && !key[3*p+1] || key[3*p+1] && !key[3*p]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned key_id(input logic [KEY_W-1:0] key);
+    int unsigned value;
+    value = 0;
+    for (int p = 0; p < int'(ID_W / 2); p++) begin
+      for (int i = 0; i < 3; i++) begin
+        if (key[3*p+i]) value += 1 << (2 * p);
+      end
+    end
+    if (ID_W % 2 == 1 && key[KEY_W-1]) value += 1 << (ID_W - 1);
+    return value;
+  endfunction
+
   logic loose_parent;  // a parent across an edge that is not full
   logic ids_rose;
-  logic [NV-1:0][ID_W-1:0] id_before;
+  logic bad_key;
+  logic [NV-1:0][KEY_W-1:0] key_before;
 
-  always_ff @(posedge clk) id_before <= vertex_id;
+  always_ff @(posedge clk) key_before <= vertex_key;
 
   always_comb begin
     loose_parent = 1'b0;
     ids_rose = 1'b0;
+    bad_key = 1'b0;
     for (int unsigned v = 0; v < NV; v++) begin
+      if (!key_valid(vertex_key[v])) bad_key = 1'b1;
       if (!$onehot0(vertex_parent[v])) loose_parent = 1'b1;
       for (int unsigned k = 0; k < NSLOT; k++) begin
         if (vertex_parent[v][k] && !slot_full(v, k)) loose_parent = 1'b1;
       end
-      if (vertex_id[v] > id_before[v]) ids_rose = 1'b1;
+      if (key_id(vertex_key[v]) > key_id(key_before[v])) ids_rose = 1'b1;
     end
   end
 
@@ -209,6 +235,9 @@ module jrb_qec_graph_chk
   ) && !$past(
       load
   ) |-> !ids_rose);
+
+  a_keys_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && !load |-> !bad_key);
 
   a_parent_edge_full :
   assert property (@(posedge clk) disable iff (!rst_n) busy && !load |-> !loose_parent);
