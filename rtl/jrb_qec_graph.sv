@@ -17,7 +17,7 @@ module jrb_qec_graph
   localparam int unsigned NDATA = D * D;
   localparam int unsigned NV = W * S;  // vertices, boundary not counted
   localparam int unsigned ID_W = $clog2(NV + 2);
-  localparam int unsigned KEY_W = 3 * (ID_W / 2) + ID_W % 2;  // id in the vertex's key form
+  localparam int unsigned KEY_W = ID_W + 1;  // id in the vertex's key form
   localparam int unsigned NSLOT = 6;
   localparam int unsigned SLOT_DOWN = 4;
   localparam int unsigned SLOT_UP = 5;

@@ -1,7 +1,7 @@
 // One stabilizer vertex of the decoding graph, two relaxation steps a cycle.
 module jrb_qec_graph_vertex #(
     parameter  int unsigned ID_W  = 7,
-    localparam int unsigned KEY_W = 3 * (ID_W / 2) + ID_W % 2,
+    localparam int unsigned KEY_W = ID_W + 1,
     localparam int unsigned NSLOT = 6
 ) (
     input  logic                        clk,
@@ -30,22 +30,19 @@ module jrb_qec_graph_vertex #(
     output logic                        changed
 );
 
-  localparam int unsigned PAIRS = ID_W / 2;
-  localparam int DIGITS = PAIRS + ID_W % 2;
+  localparam int unsigned TOP = ID_W - 2;  // lowest key bit of the top digit
 
   // KEY FORM
-  // An id is held as a key: each pair of bits, from the bottom, becomes the
-  // three thermometer bits (value > 0, > 1, > 2), and an odd top bit stays as
-  // it is. The minimum of keys then needs no carry chain within a pair.
+  // An id is held as a key. Its top two bits become the three thermometer
+  // bits (value > 0, > 1, > 2) at the top of the key, and the bits below stay
+  // as they are. The minimum is then taken over one digit of three bits and
+  // ID_W - 2 digits of one bit, which is one carry stage less than the id.
   function automatic logic [KEY_W-1:0] id_key(input logic [ID_W-1:0] value);
-    logic [KEY_W-1:0] result;
-    for (int p = 0; p < int'(PAIRS); p++) begin
-      result[3*p]   = value[2*p+1] | value[2*p];
-      result[3*p+1] = value[2*p+1];
-      result[3*p+2] = value[2*p+1] & value[2*p];
-    end
-    if (ID_W % 2 == 1) result[KEY_W-1] = value[ID_W-1];
-    return result;
+    logic high;
+    logic low;
+    high = value[ID_W-1];
+    low  = value[ID_W-2];
+    return {high & low, high, high | low, value[TOP-1:0]};
   endfunction
 
   typedef struct packed {
@@ -79,9 +76,9 @@ module jrb_qec_graph_vertex #(
     pick.remaining = {full, 1'b1};
 
     // digits, top first
-    for (int d = DIGITS - 1; d >= 0; d--) begin
+    for (int d = TOP; d >= 0; d--) begin
       above = '0;
-      for (int i = 3 * d; i <= ((d < int'(PAIRS)) ? 3 * d + 2 : 3 * d); i++) begin
+      for (int i = d; i < ((d == TOP) ? KEY_W : d + 1); i++) begin
         for (int k = 0; k <= NSLOT; k++) column[k] = candidate[k][i];
         pick.minimum[i] = ~|(pick.remaining & ~column);
         above |= column & {(NSLOT + 1) {~pick.minimum[i]}};

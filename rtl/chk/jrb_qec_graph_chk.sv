@@ -10,7 +10,7 @@ module jrb_qec_graph_chk
     localparam int unsigned NDATA = D * D,
     localparam int unsigned NV = W * S,
     localparam int unsigned ID_W = $clog2(NV + 2),
-    localparam int unsigned KEY_W = 3 * (ID_W / 2) + ID_W % 2,
+    localparam int unsigned KEY_W = ID_W + 1,
     localparam int unsigned ROWS_W = $clog2(W + 1),
     localparam int unsigned NSLOT = 6
 ) (
@@ -98,25 +98,16 @@ module jrb_qec_graph_chk
   endfunction
 
   // KEYS
-  // Each pair of id bits is kept as the thermometer bits (value > 0, > 1,
-  // > 2), and an odd top bit as it is.
+  // The top two id bits are kept as the thermometer bits (value > 0, > 1,
+  // > 2) at the top of the key, and the bits below as they are.
   function automatic logic key_valid(input logic [KEY_W-1:0] key);
-    for (int p = 0; p < int'(ID_W / 2); p++) begin
-      if (key[3*p+2] && !key[3*p+1] || key[3*p+1] && !key[3*p]) return 1'b0;
-    end
-    return 1'b1;
+    return !(key[KEY_W-1] && !key[KEY_W-2] || key[KEY_W-2] && !key[KEY_W-3]);
   endfunction
 
   function automatic int unsigned key_id(input logic [KEY_W-1:0] key);
-    int unsigned value;
-    value = 0;
-    for (int p = 0; p < int'(ID_W / 2); p++) begin
-      for (int i = 0; i < 3; i++) begin
-        if (key[3*p+i]) value += 1 << (2 * p);
-      end
-    end
-    if (ID_W % 2 == 1 && key[KEY_W-1]) value += 1 << (ID_W - 1);
-    return value;
+    int unsigned top;
+    top = int'(key[KEY_W-1]) + int'(key[KEY_W-2]) + int'(key[KEY_W-3]);
+    return (top << (ID_W - 2)) + int'(key[ID_W-3:0]);
   endfunction
 
   logic loose_parent;  // a parent across an edge that is not full
