@@ -94,11 +94,12 @@ module tb_qec_graph #(
   int unsigned               last_time          [      2];
   int                        last_passes        [      2];
 
-  // The graph's share of the specification's window-time bound for P passes.
+  // The graph's share of the specification's window-time bound for P passes,
+  // two relaxation steps a cycle.
   function automatic int unsigned graph_bound(input int unsigned rows, input int unsigned passes);
     int unsigned vertices;
     vertices = rows * S;
-    return 2 + (2 + 1 + 2) + (passes - 1) * (3 * vertices + 1 + 2) + (passes - 1);
+    return 4 + (passes - 1) * (3 * vertices / 2 + 3);
   endfunction
 
   function automatic string defect_hex(input bit [NV-1:0] defects);
@@ -449,8 +450,10 @@ module tb_qec_graph #(
 
   // WORST CASES
   function automatic void report_last(input string name);
-    $display("%s: X %0d cycles in %0d passes, Z %0d cycles in %0d passes", name, last_time[0],
-             last_passes[0], last_time[1], last_passes[1]);
+    $display(
+        "%s: X %0d cycles (%0d relaxation steps) in %0d passes, Z %0d cycles (%0d relaxation steps) in %0d passes",
+        name, last_time[0], 2 * last_time[0], last_passes[0], last_time[1], 2 * last_time[1],
+        last_passes[1]);
   endfunction
 
   task automatic run_worst();
@@ -538,8 +541,9 @@ module tb_qec_graph #(
       default:  fail({"unknown test ", test});
     endcase
 
-    $display("windows %0d (cleared %0d), passes up to %0d, window time up to %0d cycles (%s)",
-             windows, cleared, passes_max, time_max, time_max_name);
+    $display(
+        "windows %0d (cleared %0d), passes up to %0d, window time up to %0d cycles, %0d relaxation steps at two a cycle (%s)",
+        windows, cleared, passes_max, time_max, 2 * time_max, time_max_name);
     for (int p = 1; p <= int'(D); p++) $display("  %0d passes: %0d decodes", p, passes_seen[p]);
     if (windows == 0) fail("no window decoded");
     if (errors == 0) $display("TEST PASSED");

@@ -71,7 +71,8 @@ module jrb_qec_graph_chk
 
   // WINDOW TIME
   // The graph's share of the specification's bound: load, every pass at its
-  // longest with detection and growth, no commit.
+  // longest at two relaxation steps a cycle, with detection and growth, no
+  // commit.
   int unsigned window_cycles;
   int unsigned window_bound;
 
@@ -83,7 +84,7 @@ module jrb_qec_graph_chk
   always_comb begin
     int unsigned vertices;
     vertices = int'(window_rows) * S;
-    window_bound = 2 + (2 + 1 + 2) + (D - 1) * (3 * vertices + 1 + 2) + (D - 1);
+    window_bound = 4 + (D - 1) * (3 * vertices / 2 + 3);
   end
 
   // PARENT EDGES
