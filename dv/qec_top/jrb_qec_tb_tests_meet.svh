@@ -66,6 +66,9 @@ task automatic test_meet_frame_read();
   hits = 0;
   reads = 0;
   lag = -1;
+`ifdef QEC_TB_NETLIST
+  check(0, "the frame read test times its reads by the correction interface, which a netlist lacks");
+`endif
   for (int attempt = 0; attempt < 4 && hits < 6; attempt++) begin
     int known;
     running = 1;
@@ -89,7 +92,9 @@ task automatic test_meet_frame_read();
       // aim at a commit burst when one starts, else read at once
       for (int wait_cycles = 0; wait_cycles < 40 && running; wait_cycles++) begin
         @(negedge clk);
+`ifndef QEC_TB_NETLIST
         if (dut.corr_x_bus.valid || dut.corr_z_bus.valid) break;
+`endif
       end
       u_axil.read_at(cycle + 1, REG_FRAME_X_LO, lo, resp);
       at = u_axil.ar_cycle;

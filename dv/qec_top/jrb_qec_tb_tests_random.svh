@@ -166,11 +166,13 @@ always @(posedge clk) begin
       $display("%0d: raw %0d", cycle, s_axis_meas_tdata[0]);
     if (m_axis_meas_tvalid && m_axis_meas_tready)
       $display("%0d: meas out %08h", cycle, m_axis_meas_tdata);
+`ifndef QEC_TB_NETLIST
     if (dut.corr_x_bus.valid && dut.corr_x_bus.ready)
       $display("%0d: X row round %0d bits %h", cycle, dut.corr_x_bus.round, dut.corr_x_bus.bits);
     if (dut.corr_z_bus.valid && dut.corr_z_bus.ready)
       $display("%0d: Z row round %0d bits %h", cycle, dut.corr_z_bus.round, dut.corr_z_bus.bits);
     if (dut.ctl_bus.clear) $display("%0d: clear cycle", cycle);
+`endif
     if (!rst_n) $display("%0d: in reset", cycle);
     if (m_axis_op_tvalid || m_axis_meas_tvalid)
       $display("%0d: outputs op %0b%0b meas %0b%0b (valid, ready)", cycle, m_axis_op_tvalid,

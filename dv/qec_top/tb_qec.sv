@@ -66,9 +66,13 @@ module tb_qec;
 
   assign m_axis_meas_tuser = 1'b0;
 
-  jrb_qec #(
+  jrb_qec
+`ifndef QEC_TB_NETLIST
+  #(
       .D(D)
-  ) dut (
+  )
+`endif
+  dut (
       .clk               (clk),
       .rst_n             (rst_n),
       .s_axil_awvalid    (s_axil_awvalid),
@@ -417,6 +421,7 @@ module tb_qec;
       end
 
       // corrections applied by the frame unit
+`ifndef QEC_TB_NETLIST
       if (dut.corr_x_bus.valid && dut.corr_x_bus.ready) begin
         u_sb.commit(TYPE_X, dut.corr_x_bus.round, mask_t'(dut.corr_x_bus.bits));
         plant.correction(TYPE_X, dut.corr_x_bus.round, mask_t'(dut.corr_x_bus.bits));
@@ -427,6 +432,18 @@ module tb_qec;
         plant.correction(TYPE_Z, dut.corr_z_bus.round, mask_t'(dut.corr_z_bus.bits));
         log_row(TYPE_Z, mask_t'(dut.corr_z_bus.bits));
       end
+`else
+      // A netlist has no correction interface to watch, so the plant takes the model's rows as
+      // the model commits them. The rows then reach the checks only through the ports.
+      for (int t = 0; t < 2; t++) begin
+        while (u_sb.rows_owed(t) > 0) begin
+          plant.correction(t, u_sb.row_round[t][0], u_sb.row_bits[t][0]);
+          log_row(t, u_sb.row_bits[t][0]);
+          void'(u_sb.row_round[t].pop_front());
+          void'(u_sb.row_bits[t].pop_front());
+        end
+      end
+`endif
 
       // corrected outcomes first presented
       if (m_axis_meas_tvalid && !meas_out_waiting) begin
