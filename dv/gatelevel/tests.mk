@@ -49,6 +49,59 @@ gl-reset:
 	  $(MAKE) -s --no-print-directory gl-reset-$$n || fail=$$((fail+1)); \
 	done; [ $$fail -eq 0 ]
 
+# DECODER BLOCK AT GATE LEVEL
+# The netlist of make synth-qec (D = 5) in the decoder block's top-level testbench, built with
+# QEC_TB_NETLIST so that it reads no signal inside the design. gl-test-qec runs every top-level
+# test at D = 5 but those of GL_QEC_SKIP, which need the correction interface (README.rst), and
+# make gl-qec-run-NAME runs one test of dv/qec_top/tests.mk on the netlist with its plusargs.
+GL_QEC_NETLIST ?= $(BUILD)/synth_qec/jrb_qec.v
+GL_QEC_SKIP := qec_meet_frame_read_d5 qec_random_mix_d5 qec_random_clear_d5
+GL_QEC_TESTS = $(filter-out $(GL_QEC_SKIP),$(filter %_d5,$(QEC_TOP_ALL)))
+GL_QEC_JOBS ?= 4
+
+.PHONY: gl-test-qec gl-reset-qec gl-qec-netlist
+
+gl-qec-netlist:
+	@[ -s $(GL_QEC_NETLIST) ] || { echo "FAIL: netlist $(GL_QEC_NETLIST) missing (make synth-qec)"; exit 1; }
+	@[ -n "$(filter-out $(GL_CELL_DIR)/empty.v,$(GL_CELLS))" ] \
+	  || { echo "FAIL: no cell models in $(GL_CELL_DIR)"; exit 1; }
+
+gl-qec-run-%: gl-qec-netlist
+	@[ -n "$(filter +define+QEC_D=5,$($*_ARGS))" ] || { echo "FAIL $*: not a test of D = 5"; exit 1; }
+	@rm -f $(GL_DIR)/$*.result
+	@start=$$(date +%s); \
+	$(GL_SIM) $(GL_DIR)/$*.log tb_qec $(or $($*_SEED),1) $(call GL_LIBRARY,$(GL_CELLS)) \
+	  -f dv/gatelevel/tb_qec.f $(GL_QEC_NETLIST) $(filter +%,$($*_ARGS)) \
+	  && { echo pass > $(GL_DIR)/$*.result; echo "pass $* on the netlist ($$(($$(date +%s) - start)) s)"; \
+	    grep -h '^checked' $(GL_DIR)/$*.log; } \
+	  || { echo fail > $(GL_DIR)/$*.result; echo "FAIL $* on the netlist (see $(GL_DIR)/$*.log)"; exit 1; }
+
+gl-test-qec:
+	@mkdir -p $(GL_DIR)
+	@$(MAKE) -s -k --no-print-directory -j$(GL_QEC_JOBS) $(addprefix gl-qec-run-,$(GL_QEC_TESTS)) || true
+	@fail=0; for t in $(GL_QEC_TESTS); do \
+	  [ "$$(cat $(GL_DIR)/$$t.result 2>/dev/null)" = pass ] || { fail=$$((fail+1)); echo "failed: $$t"; }; \
+	done; \
+	echo "decoder block at gate level: $$(( $(words $(GL_QEC_TESTS)) - fail )) passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# the decoder block's netlist from unknown state through a reset of N cycles: make gl-reset-qec-N
+gl-reset-qec-%: gl-qec-netlist
+	@rm -f $(GL_DIR)/reset_qec_$*.result
+	@$(GL_SIM) $(GL_DIR)/reset_qec_$*.log tb_reset_qec 1 $(call GL_LIBRARY,$(GL_CELLS)) \
+	  dv/gatelevel/tb_reset_qec.sv $(GL_QEC_NETLIST) +RESET_CYCLES=$* \
+	  && { echo pass > $(GL_DIR)/reset_qec_$*.result; echo "pass reset of the decoder block, $* cycles from X"; \
+	    grep -h 'unknown before\|output checks' $(GL_DIR)/reset_qec_$*.log; } \
+	  || { echo fail > $(GL_DIR)/reset_qec_$*.result; \
+	    echo "FAIL reset of the decoder block, $* cycles from X (see $(GL_DIR)/reset_qec_$*.log)"; \
+	    grep -h '^ERROR' $(GL_DIR)/reset_qec_$*.log | sed 's/cycle [0-9]*, //' | sort | uniq -c | head; exit 1; }
+
+gl-reset-qec:
+	@mkdir -p $(GL_DIR)
+	@fail=0; for n in $(GL_RESET_CYCLES); do \
+	  $(MAKE) -s --no-print-directory gl-reset-qec-$$n || fail=$$((fail+1)); \
+	done; [ $$fail -eq 0 ]
+
 # EQUIVALENCE CHECK
 # Outside make test. Each routed netlist of make pnr is proved equal to the RTL of its unit
 # wrapper, with the stages of its own synthesis as hints. make equiv-UNIT checks one unit,
