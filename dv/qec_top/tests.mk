@@ -42,6 +42,4 @@ qec-top:
 QEC_RANDOM_TESTS := qec_random_mix qec_random_clear qec_random_ops
 $(foreach t,$(QEC_RANDOM_TESTS),$(eval $(call qec_test,$(t)_d3,3,$(t),)))
 $(foreach t,$(QEC_RANDOM_TESTS),$(eval $(call qec_test,$(t)_d5,5,$(t),)))
-$(eval $(call qec_test,qec_random_mix_d7,7,qec_random_mix,))
-QEC_TOP_ALL += $(addsuffix _d3,$(QEC_RANDOM_TESTS)) $(addsuffix _d5,$(QEC_RANDOM_TESTS)) \
-  qec_random_mix_d7
+QEC_TOP_ALL += $(addsuffix _d3,$(QEC_RANDOM_TESTS)) $(addsuffix _d5,$(QEC_RANDOM_TESTS))

@@ -125,6 +125,7 @@ vl-test: top-verilator
 # Outside make test: many seeds of the random abort test with long rounds, the sweeps with
 # long sequences and finer reset steps, and on each seed every test that aims an abort, a
 # reset or a push at a point of a shot, with the two-qubit variants and the mixed-mode queue.
+# make long-qec runs the decoder block's part alone.
 LONG_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
 AIMED_TESTS := top_abort top_adc_stop top_abort_long_readout top_refill_start top_edges \
   top_straddle top_abort_sweep top_reset_sweep top_mixed_modes top_abort_sweep_rb2 \
@@ -146,14 +147,40 @@ top_abort_sweep_long_ARGS = $(TOP_ARGS) +TEST=top_abort_sweep +LONG_SEQUENCES +S
 top_reset_sweep_long_SEED := 3
 top_reset_sweep_long_ARGS = $(TOP_ARGS) +TEST=top_reset_sweep +SPAN=240 +STEP=2 +WATCHDOG=20000000
 
-.PHONY: long
+# The decoder block's random stress tests on seeds 1 to 40 at D = 3 and 5, named
+# TEST_dD_sSEED, and the same mix at D = 7 on seed 1.
+LONG_QEC_SEEDS := $(shell seq 1 40)
+LONG_QEC_TESTS := qec_random_mix_d7 $(foreach t,$(QEC_RANDOM_TESTS),$(foreach d,3 5,$(foreach \
+  s,$(LONG_QEC_SEEDS),$(t)_d$(d)_s$(s))))
+
+# long_test NAME D TEST SEED
+define long_test
+$(1)_TOP := tb_qec
+$(1)_DUT := jrb_qec
+$(1)_SEED := $(4)
+$(1)_ARGS = $$(QEC_TOP_ARGS) +define+QEC_D=$(2) +TEST=$(3)
+endef
+
+$(eval $(call long_test,qec_random_mix_d7,7,qec_random_mix,1))
+$(foreach t,$(QEC_RANDOM_TESTS),$(foreach d,3 5,$(foreach s,$(LONG_QEC_SEEDS),$(eval $(call \
+  long_test,$(t)_d$(d)_s$(s),$(d),$(t),$(s))))))
+
+# runs a list and fails on any test that did not pass: $(call long_run,LIST)
+define long_run
+@mkdir -p $(BUILD)/test
+@$(MAKE) -s -k --no-print-directory -j$(JOBS) $(addprefix run-,$(1)) || true
+@fail=0; for t in $(1); do \
+  [ "$$(cat $(BUILD)/test/$$t.result 2>/dev/null)" = pass ] || { fail=$$((fail+1)); echo "failed: $$t"; }; \
+done; \
+echo "$$(( $(words $(1)) - fail )) passed, $$fail failed"; [ $$fail -eq 0 ]
+endef
+
+.PHONY: long long-qec
 long:
-	@mkdir -p $(BUILD)/test
-	@$(MAKE) -s -k --no-print-directory -j$(JOBS) $(addprefix run-,$(LONG_TESTS)) || true
-	@fail=0; for t in $(LONG_TESTS); do \
-	  [ "$$(cat $(BUILD)/test/$$t.result 2>/dev/null)" = pass ] || { fail=$$((fail+1)); echo "failed: $$t"; }; \
-	done; \
-	echo "$$(( $(words $(LONG_TESTS)) - fail )) passed, $$fail failed"; [ $$fail -eq 0 ]
+	$(call long_run,$(LONG_TESTS) $(LONG_QEC_TESTS))
+
+long-qec:
+	$(call long_run,$(LONG_QEC_TESTS))
 
 # DECAY AND INTERLEAVED-RB FITS
 FIT_TESTS := top_rb2_decay top_irb1_extra top_irb2_cz
