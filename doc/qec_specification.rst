@@ -166,7 +166,8 @@ RTL and the reference model give the same correction bit for bit.
 
 The parity and activity rules depend only on the tree, so the RTL evaluates
 them in the same steps as the id rule. Steps taken at a fixed point change
-nothing, so the RTL may detect stability some cycles late.
+nothing, so the RTL may detect stability some cycles late. The RTL runs two
+steps a cycle (see Window time).
 
 Windows and commit
 ------------------
@@ -257,8 +258,19 @@ Within a pass, a parent tree spans at most N + 1 vertices with the boundary, so
 its depth is at most N. The final id of a vertex arrives along its tree path,
 so ids are stable within N steps. Subtree parities settle at most N steps after
 the tree and activities at most N steps after the root's parity, so a pass
-reaches its fixed point within 3N steps, and one more step shows that nothing
-changes. The first pass has no full edge, so it settles within 2 steps.
+reaches its fixed point after K <= 3N steps.
+
+The graph runs two steps a cycle. Each vertex evaluates the step twice between
+its registers, and the second evaluation reads the first-step id, parent,
+parity and activity of its neighbors, so the state after a cycle is the state
+after two steps, and fixed points, trees and corrections are those of one step
+at a time. A cycle counts as unchanged when its first step changes nothing.
+The second step then changes nothing either, because a step from a fixed point
+leaves the state as it is. A pass that reaches its fixed point after K steps
+therefore has its first unchanged cycle at cycle ceil(K/2) + 1 of the pass,
+which is at most 3N/2 + 1 because N is even at every D. The first pass has no
+full edge, and the load sets parity and activity to the defect, so its first
+cycle is unchanged.
 
 The RTL adds these cycles (measured by the graph's and the decoder's unit
 benches):
@@ -266,27 +278,29 @@ benches):
 .. list-table::
    :header-rows: 1
 
-   * - item
-     - cycles
-   * - window choice to the graph's start
+   * - event
+     - cycles after the event before
+   * - graph's start, after the window choice
      - 1
-   * - start to the first step
+   * - first cycle of steps, after the load
      - 2
-   * - first pass, which settles at once because the load sets parity and
-       activity to the defect
-     - 2
-   * - stability detection after the first unchanged step
+   * - stability seen, the cycle after an unchanged cycle
      - 1
-   * - growth, per pass that is not the last
+   * - each further pass: one cycle of growth, ceil(K/2) + 1 cycles of
+       steps, stability seen
+     - ceil(K/2) + 3, at most 3N/2 + 3
+   * - done, after the last stability
      - 1
-   * - done after the last detection, then the commit pipeline
-     - 1 + 2
-   * - commit, per row pushed, queue ready
+   * - first row pushed, through the commit pipeline
+     - 3
+   * - each further row pushed, queue ready
      - 1
 
-From the graph's start to its done this gives at most 4 + (D-1)*(3N + 3)
-cycles, and the worst-case window time from the choice to the push of the last
-row is 1 + 4 + (D-1)*(3N + 3) + 2 + R, with R the committed rows, at most W.
+From the graph's start to its done this gives at most 4 + (D-1)*(3N/2 + 3)
+cycles. We write T(N, R) = 7 + R + (D-1)*(3N/2 + 3) for the bound from the
+choice of a window of N vertices to the push of its last row, with R the
+committed rows (C in a normal window, every row in a last window). The
+worst case is a window of W rows that commits every row.
 
 .. list-table::
    :header-rows: 1
@@ -294,45 +308,204 @@ row is 1 + 4 + (D-1)*(3N + 3) + 2 + R, with R the committed rows, at most W.
    * - D
      - N
      - passes
-     - worst case (cycles)
+     - cycles a further pass
+     - worst case T(WS, W)
+     - normal window T(WS, C)
      - budget C*333
    * - 3
      - 24
      - 3
-     - 163
+     - 39
+     - 91
+     - 88
      - 999
    * - 5
      - 120
      - 5
-     - 1,469
+     - 183
+     - 749
+     - 744
      - 1,665
    * - 7
      - 336
      - 7
-     - 6,087
+     - 507
+     - 3,063
+     - 3,056
      - 2,331
 
-At D = 5 the bound is under budget, so the stream never stalls at the stated
-rate while the correction queues drain (see the rules on the op stream under
-Pauli frame unit). At D = 7 it is not, and the D = 7 target is stated only at
-p = 1%.
+At D = 3 and D = 5 the bound is under budget, so the stream never stalls at the
+stated rate while the correction queues drain (see the rules on the op stream
+under Pauli frame unit). At D = 7 it is not, and the D = 7 target is stated
+only at p = 1%.
 
-The same bound does not give the latency target at D = 5 (at most 1,665 cycles
-from the FINAL beat to the last corrected outcome of the measures stamped T+1).
-A normal window may start one round before the FINAL beat, with up to 1,136 of
-its 1,469 cycles left when the beat arrives. The last window then has D+1 rows
-(N = 72) and a bound of 1 + 4 + 4*219 + 2 + 6 = 889 cycles, and the D*D
-measures are executed, paired and presented one a cycle after both frontiers
-pass T+1. The derived bound for any input is therefore about 2,100 cycles. When
-the last window is the only one left at the FINAL beat, the bound is 1,469 plus
-the frame's work. The latency is measured with both outputs always ready and
-every raw outcome of the final measures accepted before the FINAL beat.
+Latency from the FINAL beat
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The patterns that come nearest the bound have the largest clusters and the
-longest trees: every vertex of the window a defect (one cluster of N vertices),
-and the defects of a long path through the window graph that touches no vertex
-next to the spatial boundary, with the lowest id at one end (the deepest tree).
-The top-level tests run both at D = 5.
+The latency target at D = 5 is at most 1,665 cycles from the FINAL beat to the
+last corrected outcome of the measures stamped T+1. It is measured with both
+outputs always ready, every raw outcome of the D*D final measures accepted
+before the FINAL beat, and no other op waiting at the frame pointer ahead of
+those measures. We count from the cycle A in which the FINAL beat is accepted.
+The path has these terms.
+
+- Front end. The beat's record enters the ring at the end of cycle A+1, so an
+  idle decoder chooses the last window in cycle A+2.
+- Windows ahead of the last one. When a window pushes its last row in cycle P,
+  the decoder chooses the next window in cycle P+1. A window that was chosen
+  before the FINAL record entered the ring was chosen in A+1 at the latest.
+- Commit and frame. Let P be the cycle in which the later of the two decoders
+  pushes the last row of its last window. The pop moves its frontier to T+1
+  in cycle P+1. The frame takes that row into its row register in P+1,
+  samples the frontier and applies the row in P+2, and executes the D*D
+  measures one a cycle from P+3. Rows never wait in the correction queue,
+  because the op at the frame pointer is a final measure, stamped after every
+  row's round.
+- Pairing. Each flip reaches the pairing unit the cycle after its measure,
+  pairs in the cycle after that, and its corrected outcome is presented in the
+  next cycle. The last outcome is presented in cycle P + D*D + 5.
+
+A last window of y rows has the bound T(yS, y), which is 19 + 73y cycles at
+D = 5, 13 + 13y at D = 3 and 25 + 217y at D = 7.
+
+Latency at the stated rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At D = 3 and D = 5 every normal window is chosen 2 cycles after the beat of its
+W-th layer, with the decoder idle. The window before it has ended by then,
+because the W-th layer of a normal window comes C beats, at least C*333 cycles,
+after that of the normal window before, and a window ends within the budget. A
+stream's first normal window comes W beats after the FINAL beat of the stream
+before, later than that stream's last window ends (see below). So at the FINAL
+beat either the decoder is idle or one normal window is running, chosen in
+cycle A_W + 2, where A_W is the beat of its W-th layer. The beats of later
+layers come at A_W + 333 and A_W + 666, and the normal window ends by
+A_W + 2 + T(WS, C), which at D = 5 is A_W + 746. A beat at A_W + 999 or later
+finds it ended. After the normal window has committed its first C rows, the
+ring holds its other D layers and the layers of the later beats, fewer than W,
+so exactly one window follows, the last one. At D = 3 the normal window ends
+by A_W + 90, before the next beat, so only the idle case occurs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - D
+     - at the FINAL beat
+     - the window ahead ends by
+     - last window
+     - last row pushed by
+     - last outcome by
+   * - 5
+     - decoder idle
+     - none
+     - at most W = 10 rows, T = 749
+     - A + 2 + 749 = A + 751
+     - A + 781
+   * - 5
+     - normal window, FINAL beat at A_W + 333 or later
+     - A_W + 746 <= A + 413
+     - D + 1 = 6 rows, T = 457
+     - A + 413 + 1 + 457 = A + 871
+     - A + 901
+   * - 5
+     - normal window, FINAL beat at A_W + 666 or later
+     - A_W + 746 <= A + 80
+     - D + 2 = 7 rows, T = 530
+     - A + 80 + 1 + 530 = A + 611
+     - A + 641
+   * - 3
+     - decoder idle
+     - none
+     - at most W = 6 rows, T = 91
+     - A + 93
+     - A + 107
+
+At the stated rate the latency is therefore at most 901 cycles at D = 5, under
+the 1,665 of the target, and 107 cycles at D = 3. A FINAL beat without the
+type's valid bit closes the stream with a deferred mark, and its last window
+then has fewer rows than in the table, so the bound holds for it too.
+
+Latency for any beat timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When beats come closer than the stated rate, and always at D = 7 because its
+windows outlast the budget, the ring can hold up to W + C layers when the FINAL
+beat is accepted, the FINAL layer among them. A normal window commits C rows,
+so the windows that run before the stream's last window are one of these:
+
+- the rest of a normal window of the stream, which leaves at most W rows for
+  the last window;
+- the rest of a normal window of an earlier stream, then that stream's last
+  window of x rows, before the last window of y rows, with x + y <= W;
+- the rest of the last window of an earlier stream, of x rows, then one normal
+  window of the stream, before its last window of y rows, with x + y <= W;
+- the rest of the last window of an earlier stream, of x rows, before the last
+  window of y rows, with x + y <= W + C.
+
+A normal window adds at most T(WS, C) + 1 cycles, and two last windows at most
+2 + T(xS, x) + T(yS, y), which grows with x + y only. The second and third
+cases are the longest, and with the front end and the frame they give at most
+1 + 744 + 2 + (38 + 73*10) + 30 = 1,545 cycles at D = 5,
+1 + 88 + 2 + (26 + 13*6) + 14 = 209 at D = 3 and
+1 + 3,056 + 2 + (50 + 217*14) + 54 = 6,201 at D = 7. The last case gives at
+most 1,165, 159 and 4,663. The final measures of an earlier stream wait at
+the frame pointer only until its last window has committed, and they are
+executed and paired within D*D + 5 cycles of that, inside these bounds. The
+D = 5 target thus holds for any input and any beat timing.
+
+Deepest known pattern
+~~~~~~~~~~~~~~~~~~~~~
+
+The bound's worst case is not reached, because it needs 3N steps in every pass
+after the first, which takes a tree of depth N each time. The deepest trees
+come from long chains of defects whose lowest id sits at one end, so that the
+id travels the whole chain, then the parity travels back and the activity out
+again. The pattern below is the slowest pair of windows we know, found by a
+local search over defect sets with the decoding rule. It is given as detection
+events of the X type in an X memory at D = 5, with the Z type marked random in
+CONFIG and free of events, over a stream of W + 1 = 11 rounds r0 to r0 + 10.
+Layer k is round r0 + k. The beat of round r0 + 9 starts a normal window on
+layers 0 to 9, and the FINAL beat with PERFECT at round r0 + 10 closes the
+stream, so the last window holds layers 5 to 10. The normal window carries no
+flips into it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - layer
+     - X-type stabilizers with a detection event
+   * - 0
+     - 0, 2, 3, 4, 5, 7, 10
+   * - 1
+     - 3, 7, 8, 9, 11
+   * - 2
+     - 0, 2, 4, 6, 8, 11
+   * - 3
+     - 0, 1, 3, 5, 7, 11
+   * - 4
+     - 0, 1, 5, 7, 11
+   * - 5
+     - 0, 1, 5, 6, 7, 8, 11
+   * - 6
+     - 0, 1, 8, 10, 11
+   * - 7
+     - 0, 1, 4, 5, 6, 10, 11
+   * - 8
+     - 0, 1, 3, 4, 5, 8, 9, 10, 11
+   * - 9
+     - 0, 2, 4, 8
+   * - 10
+     - 1, 4, 5, 8, 9
+
+Under the decoding rule the normal window takes five passes of 0, 150, 5, 107
+and 6 steps, with a tree 51 deep in its second pass, which gives 151 cycles
+from the graph's start to its done. The last window takes five passes of 0,
+49, 15, 47 and 6 steps, which gives 76 cycles.
+
+The directed latency test sends the FINAL beat right after the beat of round
+r0 + 9, so that the normal window is still running when it is accepted. That
+beat comes faster than the stated rate, so the bound for any beat timing
+applies (1,545 cycles). The latency is measured by ``make run-qec_latency_d5``.
 
 Pauli frame unit
 ----------------
