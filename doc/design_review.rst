@@ -4,9 +4,10 @@ Design review
 The plan was reviewed before design work by readers who had no part in it.
 They worked concrete cases through the plan and reported the faults they could
 show. The first table holds those findings, the second the cases of a later
-reading of the plan, and the third the review of two later changes. The last
+reading of the plan, and the third the review of two later changes. The next
 two tables hold the review of the syndrome decoder block's plan and of its
-specification. Each row gives the fix and the test or run that covers it.
+specification, and the last one the redesign of its decoding graph for the
+latency target. Each row gives the fix and the test or run that covers it.
 
 Findings on the architecture
 ----------------------------
@@ -338,8 +339,9 @@ that reviewer could show.
      - The latency target of 1,665 cycles at D = 5 does not follow from the
        window bound when a normal window is still running at the FINAL beat.
      - high
-     - The specification derives about 2,100 cycles for any input and keeps
-       the target. The miss is in the README's known issues.
+     - The specification first derived about 2,100 cycles for any input and
+       kept the target as a known issue. The decoding graph was then
+       redesigned (row G1).
      - ``qec_latency_d5``, ``qec_q1_one_type`` measure the latency
    * - S4
      - With ops idle for 2^31 rounds, an op's stamp reads as before the stale
@@ -375,3 +377,31 @@ that reviewer could show.
      - medium
      - AWREADY and WREADY also wait for a held half of a write.
      - ``qec_regs``
+
+Decoding graph at two steps a cycle
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - G1
+     - At D = 5 a normal window is still running at the FINAL beat. At one
+       relaxation step a cycle its rest (up to 1,136 cycles) and the last
+       window of D + 1 rows (up to 889 cycles) put the derived latency from
+       the FINAL beat to the last corrected outcome at about 2,100 cycles,
+       above the target of 1,665.
+     - high
+     - The graph runs two relaxation steps a cycle, with stability judged on
+       the cycle's first step. The specification's Window time section
+       derives at most 901 cycles at the stated rate and 1,545 for any beat
+       timing.
+     - ``make run-qec_latency_d5``, the directed deep-window latency test
+       (a normal window still running at the FINAL beat, then the deepest
+       last window); ``qec_graph_*`` and ``qec_dec_*`` keep every window
+       bit-exact with the model
