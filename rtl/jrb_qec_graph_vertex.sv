@@ -36,7 +36,7 @@ module jrb_qec_graph_vertex #(
   // An id is held as a key. Its top two bits become the three thermometer
   // bits (value > 0, > 1, > 2) at the top of the key, and the bits below stay
   // as they are. The minimum is then taken over one digit of three bits and
-  // ID_W - 2 digits of one bit, which is one carry stage less than the id.
+  // ID_W - 2 digits of one bit, one stage fewer than the id has bits.
   function automatic logic [KEY_W-1:0] id_key(input logic [ID_W-1:0] value);
     logic high;
     logic low;
