@@ -28,7 +28,8 @@ task automatic reg_expect_range(input logic [AXIL_AW-1:0] addr, input longint lo
                                 input longint high, input string what);
   logic [31:0] data;
   reg_read(addr, data);
-  if (data < low || data > high) begin
+  // compared as signed, because a slack larger than the count gives a negative low end
+  if (longint'(data) < low || longint'(data) > high) begin
     errors++;
     $error("%s (0x%03h) reads %0d, expected %0d to %0d", what, addr, data, low, high);
   end
