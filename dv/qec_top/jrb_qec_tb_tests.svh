@@ -673,6 +673,13 @@ task automatic run_test(input string name);
     "qec_random_mix": test_random_mix();
     "qec_random_clear": test_random_clear();
     "qec_random_ops": test_random_ops();
+    "qec_plan_errors": test_plan_errors();
+    "qec_plan_late": test_plan_late();
+    "qec_plan_queues": test_plan_queues();
+    "qec_plan_corrq": test_plan_corrq();
+    "qec_plan_clear": test_plan_clear();
+    "qec_plan_last_rows": test_plan_last_rows();
+    "qec_plan_carry": test_plan_carry();
     default: begin
       errors++;
       $error("unknown test %s", name);

@@ -7,4 +7,5 @@ dv/qec_top/jrb_qec_tb_source.sv
 dv/qec_top/jrb_qec_tb_sink.sv
 dv/qec_top/jrb_qec_tb_axis_chk.sv
 dv/qec_top/jrb_qec_tb_sb.sv
+dv/qec_top/jrb_qec_tb_cover.sv
 dv/qec_top/tb_qec.sv

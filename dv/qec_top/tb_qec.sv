@@ -273,6 +273,25 @@ module tb_qec;
       .tuser (m_axis_meas_tuser)
   );
 
+  // TESTBENCH COVER POINTS
+  jrb_qec_tb_cover u_cover (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .axil_arvalid(s_axil_arvalid),
+      .axil_arready(s_axil_arready),
+      .axil_araddr (s_axil_araddr),
+      .axil_rvalid (s_axil_rvalid),
+      .axil_rready (s_axil_rready),
+      .axil_rdata  (s_axil_rdata),
+      .axil_rresp  (s_axil_rresp),
+      .syn_tvalid  (s_axis_syn_tvalid),
+      .syn_tready  (s_axis_syn_tready),
+      .syn_tuser   (s_axis_syn_tuser),
+      .op_tvalid   (m_axis_op_tvalid),
+      .op_tready   (m_axis_op_tready),
+      .op_tuser    (m_axis_op_tuser)
+  );
+
   // REFERENCE MODEL
   jrb_qec_tb_sb #(
       .D(D)
@@ -508,6 +527,7 @@ module tb_qec;
   `include "jrb_qec_tb_tasks.svh"
   `include "jrb_qec_tb_tests.svh"
   `include "jrb_qec_tb_tests_random.svh"
+  `include "jrb_qec_tb_tests_plan.svh"
 
   initial begin
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));

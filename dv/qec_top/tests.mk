@@ -45,3 +45,10 @@ $(foreach t,$(QEC_RANDOM_TESTS),$(eval $(call qec_test,$(t)_d5,5,$(t),)))
 $(eval $(call qec_test,qec_random_mix_d7,7,qec_random_mix,))
 QEC_TOP_ALL += $(addsuffix _d3,$(QEC_RANDOM_TESTS)) $(addsuffix _d5,$(QEC_RANDOM_TESTS)) \
   qec_random_mix_d7
+
+# aimed at the cover points of the test plan
+QEC_PLAN_TESTS := qec_plan_errors qec_plan_late qec_plan_queues qec_plan_corrq qec_plan_clear \
+  qec_plan_last_rows qec_plan_carry
+$(foreach t,$(QEC_PLAN_TESTS),$(eval $(call qec_test,$(t)_d3,3,$(t),)))
+$(foreach t,$(QEC_PLAN_TESTS),$(eval $(call qec_test,$(t)_d5,5,$(t),)))
+QEC_TOP_ALL += $(addsuffix _d3,$(QEC_PLAN_TESTS)) $(addsuffix _d5,$(QEC_PLAN_TESTS))
