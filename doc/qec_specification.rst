@@ -573,3 +573,187 @@ Targets
 The noise of the statistical targets is phenomenological: independent X and Z
 flips of each data qubit with probability p before every round, and a flip of
 each syndrome outcome with probability p.
+
+Test plan
+---------
+
+Every top-level test runs the block against the reference model and the
+plant. The scoreboard hands each accepted syndrome beat, op and raw outcome to
+the model in the order the model takes them within a cycle, and compares with
+it every correction row that the frame unit takes from a decoder (round and
+bits, in push order for each type), every op first presented on
+``m_axis_op`` with its TUSER, and every corrected outcome. At the end of a
+test it reads back ERR, EVENT, every counter, level and frontier, STATUS and
+the frame, and compares them with the model. After a clear, WINDOWS and
+WEIGHT may lag the model by the rows it had committed and the block had not
+applied. The plant checks every corrected outcome of a memory shot against the
+intended circuit, as the Targets section states. A test therefore passes only
+when the block matches the model on everything it presents. The cover points
+below say which cases the tests must reach, and each is a named
+``cover property`` whose label is the point name.
+
+- Points on internal signals sit in the bound checkers and are listed in
+  ``dv/coverage/points_qec_chk.txt``. Points seen at the ports sit in the
+  testbench (``dv/qec_top/jrb_qec_tb_cover.sv``) and are listed in
+  ``dv/coverage/points_qec_tb.txt``. ``make coverage`` fails when a listed
+  point is missing from the merged coverage data or has no hit.
+- A testbench point combines the ports with what the testbench knows of the
+  stream framing and the clear cycle. It reads the monitor at the falling edge,
+  so that its flags hold for exactly the next rising edge. Every run ends with
+  a log line (``testbench cover points``) that names the testbench points it
+  hit.
+- The tests of this plan are ``qec_plan_*`` in
+  ``dv/qec_top/jrb_qec_tb_tests_plan.svh``, run at D = 3 and D = 5. A test
+  written for a testbench point requires at its end that the point was hit, so
+  a change that stops the stimulus from reaching it fails the test. Each takes
+  1 to 3 seconds in the simulator (``make run-NAME``, compile included).
+- Checker points are confirmed only by ``make coverage``, which merges the
+  runs at both distances. The last windows of 7 to 10 rows exist only at
+  D = 5. The test named for a point is the test that aims at it.
+
+Three aimed tests need notes. ``qec_plan_corrq`` holds an op stamped one round
+after a stream's first round, whose one X layer stays uncommitted because the
+later beats carry only the Z type. The Z decoder commits rows behind the op
+until its correction queue and its ring are full and the syndrome stream
+stalls, which is the stall that the rules on the op stream under Pauli frame
+unit warn of, and a clear ends it. ``qec_plan_last_rows`` runs memories of 2
+to W + 1 noisy rounds. The measured type then gets n + 1 layers with an
+immediate end mark, and the other type n - 1 layers with a deferred mark,
+which gives every last window size and a deferred mark on layer W - 1.
+``qec_plan_carry`` flips one outcome in the round that gives row C - 1 of the
+first window, and asks the model before the run that the window carries that
+flip into the next one.
+
+.. list-table:: Cover points in the checkers
+   :header-rows: 1
+
+   * - point
+     - meaning
+     - observed in
+     - test
+   * - ``cp_qec_deferred_mark``
+     - a window whose last layer has a deferred end mark
+     - decoder checker
+     - ``qec_plan_last_rows``
+   * - ``cp_qec_last_rows_1`` to ``cp_qec_last_rows_10``
+     - a last window of each row count from 1 to W (1 to 6 at D = 3)
+     - decoder checker
+     - ``qec_plan_last_rows``
+   * - ``cp_qec_carry_nonzero``
+     - a normal window that carries a flip into the next window's row 0
+     - decoder checker
+     - ``qec_plan_carry``
+   * - ``cp_qec_corrq_full``
+     - a correction queue full
+     - decoder checker
+     - ``qec_plan_corrq``
+   * - ``cp_qec_clear_dec_idle``, ``cp_qec_clear_dec_decode``,
+       ``cp_qec_clear_dec_commit``
+     - a clear while the decoder is idle, decodes a window, or commits rows
+     - decoder checker
+     - ``qec_plan_clear`` (idle, decode), ``qec_plan_corrq`` (commit)
+   * - ``cp_qec_opq_full``
+     - the op queue full
+     - frame checker
+     - ``qec_plan_queues``
+   * - ``cp_qec_flipq_full``, ``cp_qec_outq_full``
+     - the flip queue full, the raw outcome queue full
+     - pairing checker
+     - ``qec_plan_queues``
+   * - ``cp_qec_late_pauli``, ``cp_qec_late_clifford``,
+       ``cp_qec_late_rotation``, ``cp_qec_late_measure``,
+       ``cp_qec_late_reset``
+     - a late op of each class
+     - frame checker
+     - ``qec_plan_late``
+   * - ``cp_qec_stamp_order``
+     - an op that takes the previous effective stamp
+     - frame checker
+     - ``qec_plan_late``, ``qec_plan_errors``
+   * - ``cp_qec_insert_x``
+     - an X inserted ahead of a Z rotation
+     - frame checker
+     - ``qec_plan_late``
+   * - ``cp_qec_frontiers_hold``
+     - a measure at the frame pointer held because both frontiers are below
+       its stamp
+     - frame checker
+     - ``qec_plan_queues``
+   * - ``cp_qec_clear_owed``
+     - a clear with reserved slots whose outcomes have not arrived
+     - pairing checker
+     - ``qec_plan_clear``
+
+.. list-table:: Cover points in the testbench
+   :header-rows: 1
+
+   * - point
+     - meaning
+     - observed at
+     - test
+   * - ``cp_qec_err_no_stream``, ``cp_qec_err_perfect``,
+       ``cp_qec_err_first``, ``cp_qec_err_bad_op``, ``cp_qec_err_late``,
+       ``cp_qec_err_stamp``, ``cp_qec_err_unpaired``
+     - a read of the error's ERR_COUNT word returns a non-zero count
+     - AXI4-Lite port
+     - ``qec_plan_errors``
+   * - ``cp_qec_one_type_perfect_x``, ``cp_qec_one_type_perfect_z``
+     - an open stream closed by a FINAL PERFECT beat that carries only that
+       type (row Q1 of the design review)
+     - syndrome port, stream framing
+     - ``qec_plan_last_rows``
+   * - ``cp_qec_discards``
+     - a read of DISCARDS returns a non-zero count
+     - AXI4-Lite port
+     - ``qec_plan_clear``
+   * - ``cp_qec_stalls``
+     - a read of STALLS_X or STALLS_Z returns a non-zero count
+     - AXI4-Lite port
+     - ``qec_plan_corrq``
+   * - ``cp_qec_inserted_x``, ``cp_qec_late_forward``
+     - an op taken from ``m_axis_op`` with TUSER's inserted or late bit
+     - op output port
+     - ``qec_plan_late``
+   * - ``cp_qec_one_round_stream``
+     - a beat with FIRST and FINAL accepted while no stream is open
+     - syndrome port, stream framing
+     - ``qec_plan_errors``
+   * - ``cp_qec_clear_open_stream``
+     - a clear cycle with a stream open
+     - clear cycle, stream framing
+     - ``qec_plan_clear``, ``qec_plan_corrq``
+   * - ``cp_qec_reset_open_stream``
+     - ``rst_n`` low with a stream open
+     - ``rst_n``, stream framing
+     - ``qec_plan_clear``
+
+The tests of this plan and what each asserts beyond the scoreboard:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - asserts
+   * - ``qec_plan_errors``
+     - every error counted as the model counts it, each counter read back
+       non-zero, and a stream of one round
+   * - ``qec_plan_late``
+     - five late ops, one of each class, an inserted X ahead of an on-time and
+       a late rotation, and one op that takes the previous stamp, each counted
+   * - ``qec_plan_queues``
+     - the op stream refused with OPQ_LEVEL at 63 or 64, then 64 of 65 measures
+       forwarded with FLIPQ_LEVEL and OUTQ_LEVEL at 64, no outcome refused and
+       none corrected before the rounds reach their stamp, and all 65 after
+   * - ``qec_plan_corrq``
+     - the syndrome stream stalled with the stream open, the Z decoder busy,
+       FRONTIER_X at the first round, STALLS_Z non-zero and at least 16 model
+       rows owed, then a clean memory shot after the clear
+   * - ``qec_plan_clear``
+     - both decoders busy just before the clear and no window time recorded
+       after it, DISCARDS at 4 after a clear with four outcomes owed, and a
+       memory shot after each clear and after the reset
+   * - ``qec_plan_last_rows``
+     - Z and X memories of 2 to W + 1 rounds against the model and the plant
+   * - ``qec_plan_carry``
+     - the model's carry from the chosen defects, then a Z and an X memory
+       with that flip
