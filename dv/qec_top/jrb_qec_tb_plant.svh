@@ -589,8 +589,8 @@ class qec_plant;
       if (log_meas[eval_next] >= 0) begin
         m = meas[log_meas[eval_next]];
         a = m.basis ? frame.fz[m.qubit] : frame.fx[m.qubit];
-        expected = m.basis ? intended.measure_x(m.qubit, 1, m.raw ^ a, random) :
-            intended.measure_z(m.qubit, 1, m.raw ^ a, random);
+        if (m.basis) expected = intended.measure_x(m.qubit, 1, m.raw ^ a, random);
+        else expected = intended.measure_z(m.qubit, 1, m.raw ^ a, random);
         if (m.has_outcome && !m.dropped) begin
           flips_compared++;
           if (m.flip != a)

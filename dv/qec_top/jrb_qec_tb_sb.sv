@@ -38,14 +38,18 @@ module jrb_qec_tb_sb
   longint      rows_slack[2];
   longint      weight_slack[2];
 
-  task automatic fail(input string what);
+  // stream-end events at the last EVENT read and the last EVENT clear
+  longint      events_before;
+  longint      events_base;
+
+  function automatic void fail(input string what);
     errors++;
     $error("scoreboard (cycle %0d): %s", cycle, what);
     if (errors == error_limit) begin
       $display("TEST FAILED: scoreboard gives up after %0d mismatches", errors);
       $finish;
     end
-  endtask
+  endfunction
 
   `include "jrb_qec_tb_model.svh"
 
@@ -193,9 +197,6 @@ module jrb_qec_tb_sb
     for (int i = 0; i < NERR; i++)
       err_before[i] = op_error(i) ? tick_count[2][i] : model_err_count(i);
   endfunction
-
-  longint events_before;
-  longint events_base;
 
   function automatic void event_snapshot();
     events_before = model_streams_done();

@@ -2,12 +2,14 @@
 semaphore reg_lock = new(1);
 
 task automatic reg_write(input logic [AXIL_AW-1:0] addr, input logic [31:0] data);
+  /*verilator no_inline_task*/
   reg_lock.get();
   u_axil.write_ok(addr, data);
   reg_lock.put();
 endtask
 
 task automatic reg_read(input logic [AXIL_AW-1:0] addr, output logic [31:0] data);
+  /*verilator no_inline_task*/
   reg_lock.get();
   u_axil.read_ok(addr, data);
   reg_lock.put();
@@ -15,6 +17,7 @@ endtask
 
 task automatic reg_expect(input logic [AXIL_AW-1:0] addr, input logic [31:0] expected,
                           input string what);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   reg_read(addr, data);
   if (data !== expected) begin
@@ -26,6 +29,7 @@ endtask
 // A window committed by the model just before a clear may not have been committed by the block.
 task automatic reg_expect_range(input logic [AXIL_AW-1:0] addr, input longint low,
                                 input longint high, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   reg_read(addr, data);
   if (data < low || data > high) begin
@@ -74,6 +78,7 @@ end
 // hold, because the readout and the sources are reset with the block. reset_release is the first
 // cycle with rst_n high.
 task automatic do_reset(input int cycles = 4);
+  /*verilator no_inline_task*/
   longint release_cycle;
   reset_begin(cycles, release_cycle);
   reset_end(release_cycle);
@@ -82,6 +87,7 @@ endtask
 // Drops rst_n at the next falling edge and returns after the monitor has reset the plant and the
 // model; release is the first cycle that will have rst_n high.
 task automatic reset_begin(input int cycles, output longint release_cycle);
+  /*verilator no_inline_task*/
   @(negedge clk);
   rst_n = 0;
   u_syn.flush();
@@ -97,6 +103,7 @@ task automatic reset_begin(input int cycles, output longint release_cycle);
 endtask
 
 task automatic reset_end(input longint release_cycle);
+  /*verilator no_inline_task*/
   while (cycle < release_cycle) @(negedge clk);
   rst_n = 1;
   reset_release = cycle;
@@ -108,6 +115,7 @@ endtask
 
 // Drops what the input sources hold and has not presented yet.
 task automatic flush_inputs();
+  /*verilator no_inline_task*/
   int keep;
   u_syn.flush();
   planned_round = round_next + (s_axis_syn_tvalid ? 1 : 0);
@@ -119,12 +127,14 @@ endtask
 // STREAM INPUTS
 task automatic send_op(input logic [OP_W-1:0] op, input int shot = -1,
                        input longint not_before = 0);
+  /*verilator no_inline_task*/
   plant.expect_op(shot);
   u_op.push(op, 1'b0, not_before);
 endtask
 
 task automatic send_beat(input beat_bits_t data, input logic [SYN_USER_W-1:0] user,
                          input longint not_before = 0);
+  /*verilator no_inline_task*/
   u_syn.push(data[2*S-1:0], user, not_before);
   planned_round++;
 endtask
@@ -144,6 +154,7 @@ endfunction
 task automatic run_shot(input memory_e kind, input int n, input int p_ppm, input int period,
                         input bit both_perfect, output qec_shot shot,
                         input qec_pattern pattern = null, input longint start_at = 0);
+  /*verilator no_inline_task*/
   logic [OP_W-1:0] start_ops[$];
   logic [OP_W-1:0] final_ops[$];
   logic [31:0] want;
@@ -182,6 +193,7 @@ endtask
 
 task automatic run_shots(input memory_e kind, input int count, input int n, input int p_ppm,
                          input int period = 0, input bit both_perfect = 0);
+  /*verilator no_inline_task*/
   qec_shot shot;
   for (int i = 0; i < count; i++) run_shot(kind, n, p_ppm, period, both_perfect, shot);
 endtask
@@ -271,6 +283,7 @@ endfunction
 // Waits until every source is empty, every forwarded measure has its corrected outcome, the
 // block has applied every row the model committed, and the outputs have been quiet a while.
 task automatic drain(input longint limit = 200000);
+  /*verilator no_inline_task*/
   longint start;
   int quiet;
   start = cycle;
@@ -295,6 +308,7 @@ endtask
 
 // END OF TEST CHECKS
 task automatic end_checks();
+  /*verilator no_inline_task*/
   logic [31:0] lo, hi, zlo, zhi;
   logic [31:0] err_bits, event_bits;
   mask_t model_x, model_z;
@@ -361,6 +375,7 @@ endtask
 
 // VERDICT
 task automatic finish();
+  /*verilator no_inline_task*/
   int total;
   total = errors + plant.errors + u_sb.errors + u_axil.errors + u_chk_syn.errors +
       u_chk_op.errors + u_chk_raw.errors + u_chk_op_out.errors + u_chk_meas_out.errors;

@@ -1,5 +1,6 @@
 // TRAFFIC SETTINGS
 task automatic traffic_random(input int valid_percent, input int ready_percent);
+  /*verilator no_inline_task*/
   u_syn.valid_percent = valid_percent;
   u_op.valid_percent = valid_percent;
   u_raw.valid_percent = valid_percent;
@@ -11,6 +12,7 @@ endtask
 bit stretches_on = 0;
 
 task automatic output_stretches();
+  /*verilator no_inline_task*/
   stretches_on = 1;
   fork
     while (stretches_on) begin
@@ -29,18 +31,21 @@ endfunction
 
 // MEMORY
 task automatic test_zmem_p0();
+  /*verilator no_inline_task*/
   run_shots(MEM_Z, 3, 2 * D + 1, 0);
   drain();
   end_checks();
 endtask
 
 task automatic test_zmem_p1();
+  /*verilator no_inline_task*/
   run_shots(MEM_Z, 8, 3 * D, 10000);
   drain();
   end_checks();
 endtask
 
 task automatic test_xmem();
+  /*verilator no_inline_task*/
   run_shots(MEM_X, 1, 2 * D + 1, 0);
   run_shots(MEM_X, 6, 3 * D, 10000);
   drain();
@@ -50,6 +55,7 @@ endtask
 // Decoders of both types see a PERFECT layer: the beat carries the true syndrome of the type
 // that the data measures do not give.
 task automatic test_both_perfect();
+  /*verilator no_inline_task*/
   run_shots(MEM_Z, 4, 3 * D, 10000, 0, 1);
   run_shots(MEM_X, 4, 3 * D, 10000, 0, 1);
   drain();
@@ -58,6 +64,7 @@ endtask
 
 // BACKPRESSURE
 task automatic test_backpressure();
+  /*verilator no_inline_task*/
   qec_shot shot;
   traffic_random(50, 40);
   raw_latency_max = 200;
@@ -114,6 +121,7 @@ endtask
 // ERRORS
 // A stream of noisy rounds closed by FINAL without PERFECT, with no ops.
 task automatic bare_stream(input int n, input int p_ppm);
+  /*verilator no_inline_task*/
   qec_shot shot;
   shot = plant.plan_shot(MEM_Z, n, p_ppm, planned_round);
   shot.aborted = 1;
@@ -126,6 +134,7 @@ function automatic beat_bits_t random_beat();
 endfunction
 
 task automatic expect_error_counts(input int expected[NERR]);
+  /*verilator no_inline_task*/
   logic [31:0] bits;
   bits = 0;
   for (int i = 0; i < NERR; i++) begin
@@ -137,6 +146,7 @@ endtask
 
 // beats without FIRST and no stream open, one with PERFECT alone
 task automatic test_err_no_stream();
+  /*verilator no_inline_task*/
   int expected[NERR] = '{default: 0};
   send_beat(random_beat(), (1 << SYN_X_VALID) | (1 << SYN_Z_VALID));
   send_beat(random_beat(), (1 << SYN_FINAL) | (1 << SYN_Z_VALID));
@@ -155,6 +165,7 @@ endtask
 
 // PERFECT on a noisy beat inside a stream is taken as an ordinary round
 task automatic test_err_perfect();
+  /*verilator no_inline_task*/
   int expected[NERR] = '{default: 0};
   qec_shot shot;
   user_flip[D] = 1 << SYN_PERFECT;
@@ -169,6 +180,7 @@ endtask
 
 // FIRST inside an open stream closes it at the round before
 task automatic test_err_first();
+  /*verilator no_inline_task*/
   int expected[NERR] = '{default: 0};
   qec_shot open_shot, shot;
   for (int len = D - 1; len <= 2 * D + 1; len += D / 2 + 1) begin
@@ -185,6 +197,7 @@ endtask
 
 // unknown opcodes and two-qubit ops on one qubit, among good ops
 task automatic test_err_bad_op();
+  /*verilator no_inline_task*/
   int expected[NERR] = '{default: 0};
   logic [OP_CODE_W-1:0] bad_codes[5] = '{8'h00, 8'h12, 8'h7F, 8'h80, 8'hFF};
   int q;
@@ -208,6 +221,7 @@ endtask
 
 // ops stamped before ROUND, measures among them
 task automatic test_err_late();
+  /*verilator no_inline_task*/
   int expected[NERR] = '{default: 0};
   qec_shot shot;
   int unsigned first;
@@ -237,6 +251,7 @@ endtask
 // stamps below the previous op's effective stamp, and one below a previous stamp the rounds
 // have passed
 task automatic test_err_stamp();
+  /*verilator no_inline_task*/
   int expected[NERR] = '{default: 0};
   qec_shot shot;
   int unsigned base;
@@ -261,6 +276,7 @@ endtask
 
 // raw outcomes with no reserved slot waiting
 task automatic test_err_unpaired();
+  /*verilator no_inline_task*/
   int expected[NERR] = '{default: 0};
   for (int i = 0; i < 5; i++) u_raw.push(RAW_W'($urandom), 0, 0);
   expected[ERR_UNPAIRED] = 5;
@@ -283,6 +299,7 @@ endtask
 // on m_axis_meas, outcomes in the readout), then a register read and a transfer on every stream
 // input in the first cycle after the clear cycle.
 task automatic test_clear_traffic();
+  /*verilator no_inline_task*/
   qec_shot shot_a, shot_b;
   longint c, first;
   logic [31:0] data;
@@ -359,6 +376,7 @@ endtask
 
 // A stream of one round and an op of that round, both offered in cycle at.
 task automatic first_cycle_inputs(input longint at);
+  /*verilator no_inline_task*/
   send_op(make_op(OPC_H, NQ - 2, 0, planned_round), -1, at);
   send_beat(random_beat(), (1 << SYN_FIRST) | (1 << SYN_FINAL) | (1 << SYN_X_VALID) |
             (1 << SYN_Z_VALID), at);
@@ -367,6 +385,7 @@ endtask
 // Reset in mid-traffic, then a register write and read and a transfer on every stream input in
 // the first cycle after reset.
 task automatic test_reset_traffic();
+  /*verilator no_inline_task*/
   qec_shot shot_a, shot_b;
   longint release_cycle;
   logic [31:0] data;
@@ -385,6 +404,7 @@ endtask
 
 // Offers a transfer on every input, a register write and a read in the first cycle after reset.
 task automatic reset_after_traffic(input longint release_cycle);
+  /*verilator no_inline_task*/
   qec_shot shot_b;
   logic [31:0] data;
   logic [1:0] resp;
@@ -427,6 +447,7 @@ endtask
 
 // Ports in reset and in the first cycle after it, from idle and from an interrupt.
 task automatic test_reset_first_cycle();
+  /*verilator no_inline_task*/
   longint release_cycle;
   reg_write(REG_IRQ_MASK, 32'h40);
   u_raw.push(RAW_W'(0), 0, 0);
@@ -452,6 +473,7 @@ endtask
 
 // Q1: ONE-TYPE PERFECT BEATS
 task automatic latency_figure(input string what, input qec_shot shots[$], input longint limit);
+  /*verilator no_inline_task*/
   longint worst;
   worst = 0;
   foreach (shots[i]) begin
@@ -471,6 +493,7 @@ task automatic latency_figure(input string what, input qec_shot shots[$], input 
 endtask
 
 task automatic test_q1_one_type();
+  /*verilator no_inline_task*/
   qec_shot shot, all[$];
   run_shot(MEM_Z, 3 * D, 10000, 0, 0, shot);
   all.push_back(shot);
@@ -489,6 +512,7 @@ endtask
 
 // Q2: 49 DATA MEASURES, AND 64 MEASURES PENDING
 task automatic test_q2_pending();
+  /*verilator no_inline_task*/
   qec_shot shot;
   int base;
   run_shots(MEM_Z, 2, 3 * D, 10000);
@@ -518,6 +542,7 @@ endtask
 
 // Q3: LOGICAL FAILURES
 task automatic test_q3_noisy();
+  /*verilator no_inline_task*/
   int shots;
   int p_ppm;
   shots = D == 3 ? 40 : 16;
@@ -533,6 +558,7 @@ endtask
 
 // Q5: LATE AND OUT-OF-ORDER MEASURES AMONG WAITING ONES
 task automatic test_q5_order();
+  /*verilator no_inline_task*/
   int expected[NERR] = '{default: 0};
   qec_shot shot;
   logic [OP_W-1:0] start_ops[$];
@@ -595,6 +621,7 @@ function automatic logic [OP_W-1:0] random_op(input opclass_e cls);
 endfunction
 
 task automatic check_frame(input string when);
+  /*verilator no_inline_task*/
   logic [31:0] lo, hi, zlo, zhi;
   mask_t model_x, model_z;
   plant.checkpoint();
@@ -612,6 +639,7 @@ task automatic check_frame(input string when);
 endtask
 
 task automatic test_frame_ops();
+  /*verilator no_inline_task*/
   opclass_e classes[6] = '{OPCLASS_PAULI, OPCLASS_CLIFFORD1, OPCLASS_CLIFFORD2, OPCLASS_ROTATION,
                            OPCLASS_MEASURE, OPCLASS_RESET};
   traffic_random(70, 60);
@@ -633,6 +661,7 @@ endtask
 
 // TEST LIST
 task automatic run_test(input string name);
+  /*verilator no_inline_task*/
   do_reset();
   case (name)
     "qec_zmem_p0": test_zmem_p0();

@@ -9,11 +9,13 @@ function automatic longint count_before(input longint taken[$], input longint at
 endfunction
 
 task automatic wait_cycle(input longint c);
+  /*verilator no_inline_task*/
   while (cycle <= c) @(posedge clk);
 endtask
 
 // an op stamped ROUND with the beat of that round: on time; one cycle later: late
 task automatic test_meet_op_beat();
+  /*verilator no_inline_task*/
   int expected[NERR] = '{default: 0};
   longint c;
   int unsigned r;
@@ -56,6 +58,7 @@ function automatic void frame_from_rows(input longint from, input longint limit,
 endfunction
 
 task automatic test_meet_frame_read();
+  /*verilator no_inline_task*/
   qec_shot shot;
   logic [31:0] lo, zlo;
   logic [1:0] resp;
@@ -119,6 +122,7 @@ endtask
 
 // reads of ROUND, ROUNDS and OPQ_LEVEL while beats and ops are taken
 task automatic test_meet_counter_read();
+  /*verilator no_inline_task*/
   logic [31:0] data;
   logic [1:0] resp;
   logic [AXIL_AW-1:0] addr;
@@ -194,6 +198,7 @@ endtask
 
 // a transfer offered on every input in the clear cycle is taken in the cycle after
 task automatic test_meet_clear_input();
+  /*verilator no_inline_task*/
   longint c;
   logic [1:0] resp;
   run_shots(MEM_Z, 1, 2 * D, 10000);
@@ -216,6 +221,7 @@ endtask
 
 // output handshakes in the clear cycle, and beats held across a clear
 task automatic test_meet_clear_output();
+  /*verilator no_inline_task*/
   longint c;
   logic [1:0] resp;
   for (int held = 0; held < 2; held++) begin
@@ -248,6 +254,7 @@ endtask
 // a raw outcome in the first cycle a measure is presented pairs with it; one cycle earlier it is
 // unpaired. The cycle is predicted from the measure before, as the op path has a fixed latency.
 task automatic test_meet_raw_first();
+  /*verilator no_inline_task*/
   int expected[NERR] = '{default: 0};
   longint a, latency, presented, raw_at;
   int q, hits;
@@ -293,6 +300,7 @@ endtask
 
 // an ERR write of 1 in the cycle of a new case of that error leaves the bit set
 task automatic test_meet_err_w1c();
+  /*verilator no_inline_task*/
   int expected[NERR] = '{default: 0};
   longint c;
   logic [1:0] resp;
@@ -319,6 +327,7 @@ endtask
 
 // COUNTERS in the cycle of a beat and an unpaired outcome: the counters read 0
 task automatic test_meet_counters();
+  /*verilator no_inline_task*/
   longint c;
   logic [1:0] resp;
   send_beat(random_beat(), 1 << SYN_X_VALID);
@@ -345,6 +354,7 @@ endtask
 
 // CLEAR and COUNTERS in one write act in the same cycle
 task automatic test_meet_clear_counters();
+  /*verilator no_inline_task*/
   longint c;
   logic [1:0] resp;
   send_op(make_op(OPC_X, NQ - 1, 0, planned_round));
@@ -372,6 +382,7 @@ endtask
 
 // a CONFIG write in the cycle of an accepted FIRST beat: the beat samples the old value
 task automatic test_meet_config_first();
+  /*verilator no_inline_task*/
   qec_shot shot;
   logic [OP_W-1:0] start_ops[$];
   logic [OP_W-1:0] final_ops[$];

@@ -190,6 +190,7 @@ end
 // Registers whose cycle the interface document fixes are compared exactly; the decoder's
 // counters and frontiers only trail the model's.
 task automatic rnd_check_read(input logic [AXIL_AW-1:0] addr, input logic [31:0] data);
+  /*verilator no_inline_task*/
   logic [AXIL_AW-1:0] a;
   rnd_snap_t snap;
   string what;
@@ -280,6 +281,7 @@ endfunction
 // that commits after a COUNTERS of its own type's traffic may count on either side of it, so
 // WINDOWS and WEIGHT go unchecked until the next COUNTERS with the block idle.
 task automatic rnd_reader();
+  /*verilator no_inline_task*/
   logic [AXIL_AW-1:0] unmapped[8] = '{12'h02C, 12'h03C, 12'h05C, 12'h068, 12'h098, 12'h0B8,
                                       12'h110, 12'hFFC};
   logic [AXIL_AW-1:0] addr;
@@ -323,6 +325,7 @@ function automatic int rnd_pick(input int choices[$]);
 endfunction
 
 task automatic rnd_traffic();
+  /*verilator no_inline_task*/
   while (rnd_running) begin
     repeat ($urandom_range(300, 3000)) @(posedge clk);
     if (!rnd_running) break;
@@ -343,6 +346,7 @@ task automatic rnd_traffic();
 endtask
 
 task automatic rnd_traffic_calm();
+  /*verilator no_inline_task*/
   traffic_random(100, 100);
   u_syn.hold_until = 0;
   u_op.hold_until = 0;
@@ -441,6 +445,7 @@ endfunction
 
 task automatic rnd_send_op(input logic [OP_W-1:0] op, input int shot = -1,
                            input longint not_before = 0);
+  /*verilator no_inline_task*/
   int unsigned stamp;
   stamp = op[ROUND_W-1:0];
   if (round_before(rnd_stamp_hi, stamp)) rnd_stamp_hi = stamp;
@@ -451,6 +456,7 @@ endtask
 
 // An op on qubits off the patch, or a Pauli anywhere.
 task automatic rnd_free_op(input int unsigned stamp, input bit rotation_ok);
+  /*verilator no_inline_task*/
   int roll, a, b;
   roll = $urandom_range(0, 99);
   a = rnd_nonpatch();
@@ -481,6 +487,7 @@ endtask
 
 // a patch qubit reset in this gap, resetting one when none is at hand
 task automatic rnd_clean_qubit(input int unsigned stamp, output int q, input int avoid = -1);
+  /*verilator no_inline_task*/
   int choices[$];
   for (int i = 0; i < int'(NDATA); i++) if (rnd_clean[i] && i != avoid) choices.push_back(i);
   if (choices.size() > 0 && $urandom_range(0, 2) != 0) begin
@@ -495,6 +502,7 @@ endtask
 
 // Between streams: any op off the patch, and every op class on patch qubits reset in the gap.
 task automatic rnd_gap_op();
+  /*verilator no_inline_task*/
   int unsigned stamp, guarded;
   int q, q2, b;
   stamp = planned_round + ($urandom_range(0, 9) == 0 ? $urandom_range(1, 2) : 0);
@@ -535,6 +543,7 @@ endtask
 
 // Measures or resets every patch qubit touched in the gap, before a stream opens.
 task automatic rnd_disentangle();
+  /*verilator no_inline_task*/
   int unsigned stamp;
   op_t op;
   stamp = rnd_max_stamp(planned_round, rnd_stamp_hi);
@@ -553,6 +562,7 @@ endtask
 // Offers beat round r only once every op that may not be late and is stamped r or earlier has
 // been taken; called at a falling edge, so the check sees the cycle's settled handshake.
 task automatic rnd_gate(input int unsigned r);
+  /*verilator no_inline_task*/
   longint start;
   bit busy;
   start = cycle;
@@ -576,6 +586,7 @@ task automatic rnd_gate(input int unsigned r);
 endtask
 
 task automatic rnd_beat(input beat_bits_t data, input logic [SYN_USER_W-1:0] user);
+  /*verilator no_inline_task*/
   @(negedge clk);
   rnd_gate(planned_round);
   send_beat(data, user, rnd_period > 0 ? beat_time(rnd_period) : 0);
@@ -595,6 +606,7 @@ function automatic beat_bits_t rnd_sparse(input int permille);
 endfunction
 
 task automatic rnd_stray();
+  /*verilator no_inline_task*/
   logic [SYN_USER_W-1:0] user;
   user = SYN_USER_W'($urandom) & ~SYN_USER_W'(1 << SYN_FIRST);
   rnd_beat(random_beat(), user);
@@ -603,12 +615,14 @@ endtask
 
 // stray beats until every stamp sent is at or below the next round
 task automatic rnd_catch_up();
+  /*verilator no_inline_task*/
   while (!rnd_open && round_before(planned_round, rnd_stamp_hi)) rnd_stray();
 endtask
 
 // A stream of random beats without ops: valid bits at random, closed by FINAL on its last beat,
 // by a FINAL beat without layers, or left open for the next FIRST to close.
 task automatic rnd_bare();
+  /*verilator no_inline_task*/
   int len, ending;
   bit hit;
   beat_bits_t level;
@@ -676,6 +690,7 @@ endfunction
 
 // A FIRST beat still queued would sample the next stream's CONFIG.
 task automatic rnd_wait_first_taken();
+  /*verilator no_inline_task*/
   bit pending;
   do begin
     @(negedge clk);
@@ -685,6 +700,7 @@ task automatic rnd_wait_first_taken();
 endtask
 
 task automatic rnd_shot(input bit force_clear = 0, input bit force_reset = 0);
+  /*verilator no_inline_task*/
   memory_e kind;
   int n, p_ppm, random_type, tail_ops, tail_budget, skipped, disturb_at;
   bit both, clean_start, hit;
@@ -807,6 +823,7 @@ endtask
 // CLEAR AND RESET
 // A transfer on every stream input in the first cycle after, where the readout has one to give.
 task automatic rnd_first_offers(input longint at, input bit after_reset);
+  /*verilator no_inline_task*/
   int a;
   logic [SYN_USER_W-1:0] user;
   rnd_calm = 1;
@@ -833,11 +850,13 @@ task automatic rnd_first_offers(input longint at, input bit after_reset);
 endtask
 
 task automatic rnd_wait_syn_idle();
+  /*verilator no_inline_task*/
   for (int i = 0; i < 20000 && !u_syn.idle(); i++) @(negedge clk);
   @(negedge clk);
 endtask
 
 task automatic rnd_clear(input logic [1:0] action);
+  /*verilator no_inline_task*/
   longint c, first;
   logic [1:0] resp;
   logic [31:0] data;
@@ -899,6 +918,7 @@ function automatic void rnd_add_totals();
 endfunction
 
 task automatic rnd_reset();
+  /*verilator no_inline_task*/
   longint release_at;
   logic [1:0] resp;
   logic [31:0] data;
@@ -952,6 +972,7 @@ task automatic rnd_reset();
 endtask
 
 task automatic rnd_disturb(input bit in_gap, output bit hit);
+  /*verilator no_inline_task*/
   int roll;
   hit  = 0;
   roll = $urandom_range(0, 999);
@@ -966,6 +987,7 @@ endtask
 
 // GAP BETWEEN STREAMS
 task automatic rnd_gap();
+  /*verilator no_inline_task*/
   int count;
   bit hit;
   count = $urandom_range(0, rnd_gap_ops);
@@ -983,6 +1005,7 @@ endtask
 
 // A burst of ops behind a held m_axis_op, which fills the op queue.
 task automatic rnd_burst();
+  /*verilator no_inline_task*/
   u_op_out.hold_until = cycle + $urandom_range(300, 1500);
   repeat ($urandom_range(70, 100)) rnd_free_op(planned_round, 1);
 endtask
@@ -991,6 +1014,7 @@ endtask
 // Every source drained, every measure answered and every committed row applied, with no stream
 // open: the registers then equal the model's and the frame equals the plant's too.
 task automatic rnd_settle();
+  /*verilator no_inline_task*/
   longint start;
   int quiet;
   if (rnd_open) rnd_beat(random_beat(), 1 << SYN_FINAL);
@@ -1020,6 +1044,7 @@ function automatic longint rnd_floor(input logic [31:0] value, input longint sla
 endfunction
 
 task automatic rnd_idle_check(input string when);
+  /*verilator no_inline_task*/
   logic [31:0] lo, hi, zlo, zhi, err_bits, event_bits, stalls;
   mask_t model_x, model_z;
   rnd_tally_checkpoints++;
@@ -1082,6 +1107,7 @@ endtask
 
 // register writes that only make sense with the block idle
 task automatic rnd_idle_writes();
+  /*verilator no_inline_task*/
   if (rnd_counts_loose) begin
     reg_write(REG_CTRL, 32'h2);
     rnd_counts_loose = 0;
@@ -1097,6 +1123,7 @@ task automatic rnd_idle_writes();
 endtask
 
 task automatic rnd_checkpoint();
+  /*verilator no_inline_task*/
   rnd_checking = 1;
   rnd_settle();
   rnd_idle_check($sformatf("checkpoint %0d (cycle %0d)", rnd_tally_checkpoints, cycle));
@@ -1106,6 +1133,7 @@ endtask
 
 // THE RUN
 task automatic rnd_run();
+  /*verilator no_inline_task*/
   int since_check;
   since_check = 0;
   rnd_running = 1;
@@ -1159,6 +1187,7 @@ task automatic rnd_run();
 endtask
 
 task automatic rnd_summary();
+  /*verilator no_inline_task*/
   $display("streams: %0d memory streams completed, %0d dropped, %0d abandoned, %0d bare (%0d left open), %0d stray beats",
            rnd_tally_shots, rnd_tally_aborted, rnd_tally_abandoned, rnd_tally_bare, rnd_tally_open,
            rnd_tally_stray);
@@ -1200,6 +1229,7 @@ endtask
 
 // THE TESTS
 task automatic test_random_mix();
+  /*verilator no_inline_task*/
   rnd_shots = D == 7 ? 36 : D == 5 ? 80 : 100;
   rnd_n_max = D == 7 ? 6 * D : 8 * D;
   rnd_bare_max = D == 7 ? 2 * D : 5 * D;
@@ -1210,6 +1240,7 @@ task automatic test_random_mix();
 endtask
 
 task automatic test_random_clear();
+  /*verilator no_inline_task*/
   rnd_shots = D == 5 ? 60 : 80;
   rnd_clear_permille = 25;
   rnd_reset_permille = 8;
@@ -1220,6 +1251,7 @@ task automatic test_random_clear();
 endtask
 
 task automatic test_random_ops();
+  /*verilator no_inline_task*/
   rnd_shots = D == 5 ? 70 : 90;
   rnd_n_max = 4 * D;
   rnd_ops_per_round = D == 5 ? 3 : 4;

@@ -7,11 +7,13 @@ function automatic int window_bound();
 endfunction
 
 task automatic read_window_max(output logic [31:0] x_max, output logic [31:0] z_max);
+  /*verilator no_inline_task*/
   reg_read(type_reg(TYPE_X, TREG_WINDOW_MAX), x_max);
   reg_read(type_reg(TYPE_Z, TREG_WINDOW_MAX), z_max);
 endtask
 
 task automatic worst_shots(input memory_e kind, input int period, ref qec_shot shots[$]);
+  /*verilator no_inline_task*/
   qec_shot shot;
   for (int extra = 0; extra < D; extra += 2) begin
     run_shot(kind, 3 * D + extra, 0, period, 0, shot, pattern_all(3 * D + extra));
@@ -23,6 +25,7 @@ endtask
 
 // the two patterns of the specification, read back from WINDOW_MAX_X/Z
 task automatic test_window_worst();
+  /*verilator no_inline_task*/
   qec_shot shots[$];
   logic [31:0] x_max, z_max;
   worst_shots(MEM_Z, 0, shots);
@@ -47,6 +50,7 @@ endtask
 
 // rounds every 333 cycles with random and worst-case inputs: no stall on the syndrome stream
 task automatic rate_run(input bit worst, ref qec_shot shots[$]);
+  /*verilator no_inline_task*/
   qec_shot shot;
   if (worst) begin
     worst_shots(MEM_Z, 333, shots);
@@ -59,6 +63,7 @@ task automatic rate_run(input bit worst, ref qec_shot shots[$]);
 endtask
 
 task automatic check_no_stall(input string what);
+  /*verilator no_inline_task*/
   logic [31:0] x_stalls, z_stalls;
   reg_read(type_reg(TYPE_X, TREG_STALLS), x_stalls);
   reg_read(type_reg(TYPE_Z, TREG_STALLS), z_stalls);
@@ -70,6 +75,7 @@ task automatic check_no_stall(input string what);
 endtask
 
 task automatic test_throughput();
+  /*verilator no_inline_task*/
   qec_shot shots[$];
   logic [31:0] x_max, z_max;
   rate_run(0, shots);
@@ -85,6 +91,7 @@ endtask
 
 // FINAL beat to the last corrected outcome of the measures stamped T+1
 task automatic test_latency();
+  /*verilator no_inline_task*/
   qec_shot random_shots[$], worst[$];
   rate_run(0, random_shots);
   drain();
@@ -97,6 +104,7 @@ endtask
 
 // D = 7 at p = 1%, one round every 333 cycles
 task automatic test_d7_memory();
+  /*verilator no_inline_task*/
   qec_shot shots[$];
   logic [31:0] x_max, z_max;
   rate_run(0, shots);
@@ -111,6 +119,7 @@ endtask
 
 // REGISTERS
 task automatic test_regs();
+  /*verilator no_inline_task*/
   logic [AXIL_AW-1:0] unmapped[8] = '{12'h02C, 12'h03C, 12'h05C, 12'h068, 12'h098, 12'h0B8,
                                       12'h110, 12'hFFC};
   logic [AXIL_AW-1:0] read_only[6] = '{REG_ID, REG_STATUS, REG_ROUND, REG_OPQ_LEVEL,
