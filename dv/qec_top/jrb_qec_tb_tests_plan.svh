@@ -14,10 +14,12 @@ localparam logic [SYN_USER_W-1:0] PLAN_ONE_ROUND = PLAN_BOTH | (1 << SYN_FIRST) 
 
 // Streams of one round with no defects move both frontiers on by one round each.
 task automatic plan_quiet_rounds(input int count);
+  /*verilator no_inline_task*/
   for (int i = 0; i < count; i++) send_beat('0, PLAN_ONE_ROUND);
 endtask
 
 task automatic plan_wait_syn_idle();
+  /*verilator no_inline_task*/
   for (int i = 0; i < 100000 && !u_syn.idle(); i++) @(posedge clk);
   repeat (2) @(posedge clk);
 endtask
