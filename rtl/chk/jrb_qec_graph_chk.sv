@@ -10,6 +10,7 @@ module jrb_qec_graph_chk
     localparam int unsigned NDATA = D * D,
     localparam int unsigned NV = W * S,
     localparam int unsigned ID_W = $clog2(NV + 2),
+    localparam int unsigned KEY_W = ID_W + 1,
     localparam int unsigned ROWS_W = $clog2(W + 1),
     localparam int unsigned NSLOT = 6
 ) (
@@ -26,7 +27,7 @@ module jrb_qec_graph_chk
     input logic [W*NDATA-1:0]            corr,
     input logic [      S-1:0]            carry,
     input logic                          load,           // vertices take their start values
-    input logic [     NV-1:0][ ID_W-1:0] vertex_id,
+    input logic [     NV-1:0][KEY_W-1:0] vertex_key,     // thermometer digits of each id
     input logic [     NV-1:0][NSLOT-1:0] vertex_parent,  // one-hot slot
     input logic [     NV-1:0]            vertex_parity,
     input logic [     NV-1:0]            vertex_active,
@@ -70,7 +71,8 @@ module jrb_qec_graph_chk
 
   // WINDOW TIME
   // The graph's share of the specification's bound: load, every pass at its
-  // longest with detection and growth, no commit.
+  // longest at two relaxation steps a cycle, with detection and growth, no
+  // commit.
   int unsigned window_cycles;
   int unsigned window_bound;
 
@@ -82,7 +84,7 @@ module jrb_qec_graph_chk
   always_comb begin
     int unsigned vertices;
     vertices = int'(window_rows) * S;
-    window_bound = 2 + (2 + 1 + 2) + (D - 1) * (3 * vertices + 1 + 2) + (D - 1);
+    window_bound = 4 + (D - 1) * (3 * vertices / 2 + 3);
   end
 
   // PARENT EDGES
@@ -96,21 +98,37 @@ module jrb_qec_graph_chk
     return up_full[v];
   endfunction
 
+  // KEYS
+  // The top two id bits are kept as the thermometer bits (value > 0, > 1,
+  // > 2) at the top of the key, and the bits below as they are.
+  function automatic logic key_valid(input logic [KEY_W-1:0] key);
+    return !(key[KEY_W-1] && !key[KEY_W-2] || key[KEY_W-2] && !key[KEY_W-3]);
+  endfunction
+
+  function automatic int unsigned key_id(input logic [KEY_W-1:0] key);
+    int unsigned top;
+    top = int'(key[KEY_W-1]) + int'(key[KEY_W-2]) + int'(key[KEY_W-3]);
+    return (top << (ID_W - 2)) + int'(key[ID_W-3:0]);
+  endfunction
+
   logic loose_parent;  // a parent across an edge that is not full
   logic ids_rose;
-  logic [NV-1:0][ID_W-1:0] id_before;
+  logic bad_key;
+  logic [NV-1:0][KEY_W-1:0] key_before;
 
-  always_ff @(posedge clk) id_before <= vertex_id;
+  always_ff @(posedge clk) key_before <= vertex_key;
 
   always_comb begin
     loose_parent = 1'b0;
     ids_rose = 1'b0;
+    bad_key = 1'b0;
     for (int unsigned v = 0; v < NV; v++) begin
+      if (!key_valid(vertex_key[v])) bad_key = 1'b1;
       if (!$onehot0(vertex_parent[v])) loose_parent = 1'b1;
       for (int unsigned k = 0; k < NSLOT; k++) begin
         if (vertex_parent[v][k] && !slot_full(v, k)) loose_parent = 1'b1;
       end
-      if (vertex_id[v] > id_before[v]) ids_rose = 1'b1;
+      if (key_id(vertex_key[v]) > key_id(key_before[v])) ids_rose = 1'b1;
     end
   end
 
@@ -209,6 +227,9 @@ module jrb_qec_graph_chk
   ) && !$past(
       load
   ) |-> !ids_rose);
+
+  a_keys_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && !load |-> !bad_key);
 
   a_parent_edge_full :
   assert property (@(posedge clk) disable iff (!rst_n) busy && !load |-> !loose_parent);
