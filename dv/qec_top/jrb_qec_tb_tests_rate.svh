@@ -1,9 +1,9 @@
 // WINDOW TIME, THROUGHPUT AND LATENCY
-// worst-case window time of the specification at D: 1 + 4 + (D-1)(3N+3) + 2 + R, R = W
+// worst-case window time of the specification at D: T(N, R) = 7 + R + (D-1)(3N/2 + 3), N = WS, R = W
 function automatic int window_bound();
   int n;
   n = 2 * D * S;
-  return 1 + 4 + (D - 1) * (3 * n + 3) + 2 + 2 * D;
+  return 7 + 2 * D + (D - 1) * (3 * n / 2 + 3);
 endfunction
 
 task automatic read_window_max(output logic [31:0] x_max, output logic [31:0] z_max);
@@ -92,14 +92,189 @@ endtask
 // FINAL beat to the last corrected outcome of the measures stamped T+1
 task automatic test_latency();
   /*verilator no_inline_task*/
-  qec_shot random_shots[$], worst[$];
+  qec_shot random_shots[$], worst[$], directed[$];
   rate_run(0, random_shots);
   drain();
   rate_run(1, worst);
   drain();
+  latency_directed(directed);
   end_checks();
   latency_figure("FINAL beat to last corrected outcome, random inputs", random_shots, 1665);
   latency_figure("FINAL beat to last corrected outcome, worst-case inputs", worst, 1665);
+  figure("latency bound of the specification for any beat timing", latency_bound(), "cycles");
+  latency_figure("FINAL beat to last corrected outcome, deepest pattern at the FINAL beat",
+                 directed, 1665);
+  latency_figure("FINAL beat to last corrected outcome, deepest pattern, within the specification's bound",
+                 directed, latency_bound());
+endtask
+
+// DIRECTED LATENCY CASE
+// The specification's latency bound for any beat timing: the front end, the rest of a normal
+// window, two last windows of W rows in all, and the frame and pairing of the D*D measures.
+function automatic int latency_bound();
+  int n;
+  n = 2 * D * S;
+  return 1 + (7 + D + (D - 1) * (3 * n / 2 + 3)) + 2 + 2 * (7 + 3 * (D - 1)) +
+      2 * D * (1 + 3 * (D - 1) * S / 2) + D * D + 5;
+endfunction
+
+// Lays the defects of consecutive layers of type t on the beats from first_beat on: the outcomes
+// of a beat are those of the beat before XOR the defects of its layer.
+function automatic void put_layers(input qec_pattern pattern, input int t, input int first_beat,
+                                   input beat_bits_t defects[$]);
+  beat_bits_t level;
+  level = '0;
+  for (int k = first_beat; k < pattern.flips.size(); k++) begin
+    if (k - first_beat < defects.size()) level ^= defects[k-first_beat];
+    pattern.flips[k] ^= (t == TYPE_X) ? level : level << S;
+  end
+endfunction
+
+// Z errors on the data qubits whose X-type syndrome is target, by elimination over GF(2).
+function automatic mask_t z_errors_for(input beat_bits_t target);
+  mask_t rows[$];
+  bit rhs[$];
+  mask_t row_swap;
+  bit rhs_swap;
+  int pivot_col[$];
+  int rank;
+  mask_t errors;
+  for (int s = 0; s < S; s++) begin
+    rows.push_back(plant.stab[TYPE_X][s]);
+    rhs.push_back(target[s]);
+  end
+  rank = 0;
+  for (int q = 0; q < NDATA && rank < S; q++) begin
+    int pivot;
+    pivot = -1;
+    for (int i = rank; i < S; i++) if (pivot < 0 && rows[i][q]) pivot = i;
+    if (pivot < 0) continue;
+    row_swap = rows[rank];
+    rows[rank] = rows[pivot];
+    rows[pivot] = row_swap;
+    rhs_swap = rhs[rank];
+    rhs[rank] = rhs[pivot];
+    rhs[pivot] = rhs_swap;
+    for (int i = 0; i < S; i++)
+      if (i != rank && rows[i][q]) begin
+        rows[i] ^= rows[rank];
+        rhs[i] ^= rhs[rank];
+      end
+    pivot_col.push_back(q);
+    rank++;
+  end
+  errors = '0;
+  foreach (pivot_col[i]) errors[pivot_col[i]] = rhs[i];
+  return errors;
+endfunction
+
+// The slowest pair of windows that the specification names at D = 5: X detection events of an X
+// memory over W + 1 rounds, the last of them the FINAL beat with PERFECT.
+function automatic void deepest_layers(ref beat_bits_t layers[$]);
+  int events[11][$] = '{
+      '{0, 2, 3, 4, 5, 7, 10},
+      '{3, 7, 8, 9, 11},
+      '{0, 2, 4, 6, 8, 11},
+      '{0, 1, 3, 5, 7, 11},
+      '{0, 1, 5, 7, 11},
+      '{0, 1, 5, 6, 7, 8, 11},
+      '{0, 1, 8, 10, 11},
+      '{0, 1, 4, 5, 6, 10, 11},
+      '{0, 1, 3, 4, 5, 8, 9, 10, 11},
+      '{0, 2, 4, 8},
+      '{1, 4, 5, 8, 9}
+  };
+  layers.delete();
+  foreach (events[k]) begin
+    beat_bits_t bits;
+    bits = '0;
+    foreach (events[k][i]) bits[events[k][i]] = 1;
+    layers.push_back(bits);
+  end
+endfunction
+
+// Both windows of the pattern in the model: five passes each, and no carry from the first.
+task automatic deepest_model_check(input beat_bits_t layers[$]);
+  /*verilator no_inline_task*/
+  bit [335:0] defects;
+  bit [685:0] corr;
+  bit [23:0] carry;
+  int passes;
+  for (int last = 0; last < 2; last++) begin
+    int first_layer, rows;
+    first_layer = last ? D : 0;
+    rows = last ? D + 1 : 2 * D;
+    defects = '0;
+    for (int r = 0; r < rows; r++)
+      for (int s = 0; s < S; s++) defects[r*S+s] = layers[first_layer+r][s];
+    passes = jrb_qec_model_dpi::qm_dpi_decode_window_type(D, TYPE_X, rows, 0, last ? 0 : 1,
+                                                          defects, corr, carry);
+    figure($sformatf("passes of the %s window of the deepest pattern (model)",
+                     last ? "last" : "normal"), passes, "passes");
+    check(passes == D, $sformatf("the model takes %0d passes on the %s window, the specification %0d",
+                                 passes, last ? "last" : "normal", D));
+    if (!last) check(carry == 0, $sformatf("the model carries %06h from the normal window", carry));
+  end
+endtask
+
+// The pattern on an X memory of W noisy rounds, one every 333 cycles. The beat of the W-th round
+// starts the normal window, and the FINAL beat is offered as soon as that beat is taken, so that the
+// normal window still runs when the FINAL beat arrives. The PERFECT syndrome comes from the data,
+// so Z errors before the final round give it the last layer's events.
+task automatic latency_directed(ref qec_shot shots[$]);
+  /*verilator no_inline_task*/
+  qec_shot shot;
+  qec_pattern pattern;
+  beat_bits_t layers[$];
+  beat_bits_t noisy[$];
+  beat_bits_t level;
+  int n;
+  int rows_after;
+  logic [31:0] x_max;
+  int unsigned r0;
+  bit done;
+  n = 2 * D;
+  deepest_layers(layers);
+  deepest_model_check(layers);
+  pattern = new(n);
+  level = '0;
+  for (int k = 0; k < n; k++) begin
+    noisy.push_back(layers[k]);
+    level ^= layers[k];
+  end
+  put_layers(pattern, TYPE_X, 0, noisy);
+  pattern.ez[n] = z_errors_for(level ^ layers[n]);
+  check(plant.syndrome(TYPE_X, pattern.ez[n]) == (level ^ layers[n]),
+        "no Z error found for the syndrome of the PERFECT beat");
+
+  reg_write(REG_CTRL, 32'h2);
+  hold_perfect = 1;
+  r0 = planned_round;
+  done = 0;
+  fork
+    begin
+      run_shot(MEM_X, n, 0, 333, 0, shot, pattern);
+      done = 1;
+    end
+  join_none
+  while (round_next < r0 + n) @(posedge clk);
+  next_beat_time = cycle + 1;
+  hold_perfect = 0;
+  wait (done);
+  shots.push_back(shot);
+  drain();
+  figure("cycles from the beat of the normal window's W-th layer to the FINAL beat",
+         shot.perfect_cycle - syn_taken[syn_taken.size()-2], "cycles");
+  reg_read(type_reg(TYPE_X, TREG_WINDOW_MAX), x_max);
+  figure("WINDOW_MAX_X of the deepest pattern", x_max, "cycles");
+
+  // the normal window was still running at the FINAL beat: its rows come after it
+  rows_after = 0;
+  foreach (row_cycle[i]) if (row_type[i] == TYPE_X && row_cycle[i] > shot.perfect_cycle) rows_after++;
+  figure("X rows applied after the FINAL beat of the directed case", rows_after, "rows");
+  check(rows_after == 2 * D + 1, $sformatf(
+        "%0d X rows applied after the FINAL beat, expected %0d from a normal window still running and the last window",
+        rows_after, 2 * D + 1));
 endtask
 
 // D = 7 at p = 1%, one round every 333 cycles
