@@ -7,6 +7,8 @@ $(1)_TOP := tb_qec
 $(1)_DUT := jrb_qec
 $(1)_SEED := 1
 $(1)_ARGS = $$(QEC_TOP_ARGS) +define+QEC_D=$(2) +TEST=$(3) $(4)
+$(1)_VL_BIN = $$(VL_DIR)/qec_d$(2)/Vtb_qec
+$(1)_COV_BENCH := tb_qec_d$(2)
 endef
 
 # at D = 3 and D = 5
@@ -45,3 +47,33 @@ $(foreach t,$(QEC_RANDOM_TESTS),$(eval $(call qec_test,$(t)_d5,5,$(t),)))
 $(eval $(call qec_test,qec_random_mix_d7,7,qec_random_mix,))
 QEC_TOP_ALL += $(addsuffix _d3,$(QEC_RANDOM_TESTS)) $(addsuffix _d5,$(QEC_RANDOM_TESTS)) \
   qec_random_mix_d7
+
+# TESTBENCH UNDER VERILATOR
+# make qec-verilator builds this testbench at each distance for make vl-test, which runs every
+# test above in both simulators.
+QEC_VL_D := 3 5 7
+
+.PHONY: qec-verilator
+qec-verilator: $(addprefix qec-verilator-d,$(QEC_VL_D))
+
+qec-verilator-d%:
+	@mkdir -p $(VL_DIR)/qec_d$*
+	verilator --binary --timing --assert -j $(VL_JOBS) --x-assign unique --x-initial unique \
+	  rtl/lint.vlt rtl/lint_qec.vlt rtl/chk/lint_chk.vlt dv/top/tb.vlt $(QEC_TOP_ARGS) \
+	  +define+QEC_D=$* --top-module tb_qec -Mdir $(VL_DIR)/qec_d$* -o Vtb_qec
+
+# TESTBENCH LINT
+# make lint also reads every testbench of the block with slang, the top-level one at each
+# distance, leaving out the model's C files.
+QEC_LINT_UNIT_TESTS := qec_graph_d5 qec_dec_d5 qec_frame_smoke qec_model_selftest
+
+.PHONY: lint-qec-tb
+lint: lint-qec-tb
+lint-qec-tb:
+	@set -e; for d in $(QEC_VL_D); do \
+	  echo "lint tb_qec at D = $$d"; \
+	  slang -q --exclude-ext c $(QEC_TOP_ARGS) -D QEC_D=$$d --top tb_qec; \
+	done
+	@set -e; $(foreach t,$(QEC_LINT_UNIT_TESTS),echo "lint $($(t)_TOP) ($(t))"; \
+	  slang -q --exclude-ext c $(filter-out +%,$($(t)_ARGS)) \
+	  $(filter +incdir+% +define+%,$($(t)_ARGS)) --top $($(t)_TOP);)

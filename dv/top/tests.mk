@@ -73,16 +73,18 @@ top_rb1_decay_ARGS += +RECORD_DUMP=$(BUILD)/test/top_rb1_decay.records +WATCHDOG
 # Outside make test. make top-verilator builds the testbench at Verilator's default
 # optimization, make vl-run-NAME runs one test of this testbench in it, make vl-compare-NAME
 # runs the test in both simulators and fails when the verdicts differ, and make vl-test does
-# that for every test of this testbench in the make test list. The design starts from a
+# that for every test of this testbench and of the decoder block's top-level testbench in the
+# make test list. The design starts from a
 # random state in both, and Verilator also randomizes the testbench's own 4-state variables.
 VL_DIR := $(BUILD)/verilator
 VL_BIN := $(VL_DIR)/Vtb
 VL_JOBS ?= 4
 VL_FILES ?= -f dv/top/tb.f
-VL_TESTS = $(foreach t,$(TESTS),$(if $(filter tb,$($(t)_TOP)),$(t)))
+VL_TESTS = $(foreach t,$(TESTS),$(if $(filter tb tb_qec,$($(t)_TOP)),$(t)))
+vl_bin = $(or $($(1)_VL_BIN),$(VL_BIN))
 VL_RUN_ARGS = +verilator+seed+$(or $($*_SEED),1) +verilator+rand+reset+2 \
   +verilator+error+limit+1000000 \
-  $(subst $(BUILD)/test/,$(BUILD)/vl/,$(filter +%,$($*_ARGS)))
+  $(subst $(BUILD)/test/,$(BUILD)/vl/,$(filter-out +incdir+% +define+%,$(filter +%,$($*_ARGS))))
 
 .PHONY: top-verilator vl-test
 top-verilator:
@@ -93,8 +95,9 @@ top-verilator:
 vl-run-%:
 	@mkdir -p $(BUILD)/vl
 	@rm -f $(BUILD)/vl/$*.result
-	@[ -x $(VL_BIN) ] || { echo "FAIL $* ($(VL_BIN) missing, run make top-verilator)"; exit 1; }
-	@{ timeout 1200 $(VL_BIN) $(VL_RUN_ARGS) > $(BUILD)/vl/$*.log 2>&1 \
+	@[ -x $(call vl_bin,$*) ] || { echo "FAIL $* ($(call vl_bin,$*) missing, run make top-verilator \
+	  or qec-verilator)"; exit 1; }
+	@{ timeout 1200 $(call vl_bin,$*) $(VL_RUN_ARGS) > $(BUILD)/vl/$*.log 2>&1 \
 	  && grep -q '^TEST PASSED' $(BUILD)/vl/$*.log && ! grep -q '^TEST FAILED' $(BUILD)/vl/$*.log; } \
 	  && { echo pass > $(BUILD)/vl/$*.result; echo "pass $* (Verilator)"; } \
 	  || { echo fail > $(BUILD)/vl/$*.result; echo "FAIL $* under Verilator (see $(BUILD)/vl/$*.log)"; exit 1; }
@@ -107,7 +110,7 @@ vl-compare-%:
 	  [ -n "$$sim" ] && [ "$$sim" = "$$vl" ] \
 	  || { echo "DIFFER $*: simulator $${sim:-none}, Verilator $${vl:-none}"; exit 1; }
 
-vl-test: top-verilator
+vl-test: top-verilator qec-verilator
 	@$(MAKE) -s -k --no-print-directory -j$(JOBS) $(addprefix vl-compare-,$(VL_TESTS)) || true
 	@both=0; failed=0; known=0; differ=0; \
 	for t in $(VL_TESTS); do \
