@@ -2,7 +2,8 @@
 module jrb_qec_frame
   import jrb_qec_pkg::*;
 #(
-    parameter int unsigned D = 5
+    parameter int unsigned D         = 5,
+    parameter int unsigned OPQ_SLOTS = OPQ_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +26,7 @@ module jrb_qec_frame
 );
 
   localparam int unsigned NDATA = D * D;
-  localparam int unsigned PTR_W = $clog2(OPQ_DEPTH) + 1;
+  localparam int unsigned PTR_W = $clog2(OPQ_SLOTS) + 1;
 
   // OP QUEUE
   logic                     fwd_valid;
@@ -53,7 +54,9 @@ module jrb_qec_frame
   logic                     rot_x;  // x bit of qubit a when the rotation executed
   logic                     x_sent;  // the inserted X has been presented
 
-  jrb_qec_frame_opq u_opq (
+  jrb_qec_frame_opq #(
+      .DEPTH(OPQ_SLOTS)
+  ) u_opq (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (ctl.clear),
@@ -83,7 +86,7 @@ module jrb_qec_frame
       .level       (level)
   );
 
-  assign ctl.opq_level = level;
+  assign ctl.opq_level = LEVEL_W'(level);
 
   // FORWARD POINTER
   logic out_valid;

@@ -2,8 +2,9 @@
 module jrb_qec_frame_opq
   import jrb_qec_pkg::*;
 #(
-    localparam int unsigned PTR_W = $clog2(OPQ_DEPTH) + 1,
-    localparam int unsigned IDX_W = $clog2(OPQ_DEPTH)
+    parameter  int unsigned DEPTH = OPQ_DEPTH,
+    localparam int unsigned PTR_W = $clog2(DEPTH) + 1,
+    localparam int unsigned IDX_W = $clog2(DEPTH)
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -68,8 +69,8 @@ module jrb_qec_frame_opq
   // QUEUE
   // Stamps and op bodies are stored apart, as two register arrays each under the flow's
   // memory inference limit.
-  logic     [ROUND_W-1:0] mem_stamp                                          [OPQ_DEPTH];
-  body_t                  mem_body                                           [OPQ_DEPTH];
+  logic     [ROUND_W-1:0] mem_stamp                                          [DEPTH];
+  body_t                  mem_body                                           [DEPTH];
   logic     [  PTR_W-1:0] wr_ptr;
   logic     [  PTR_W-1:0] fwd_ptr;
   logic     [  PTR_W-1:0] frm_ptr;
@@ -98,7 +99,7 @@ module jrb_qec_frame_opq
   assign tail = frm_ahead ? fwd_ptr : frm_ptr;
   assign count = wr_ptr - tail;
   assign occupied = {1'b0, count} + (PTR_W + 1)'(in_valid);
-  assign in_open = !clear && (occupied < (PTR_W + 1)'(OPQ_DEPTH));
+  assign in_open = !clear && (occupied < (PTR_W + 1)'(DEPTH));
   assign s_ready = rst_n && in_open;
   assign level = count + PTR_W'(in_valid && !in_bad);
   assign intake_busy = in_valid;

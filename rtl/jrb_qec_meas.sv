@@ -2,7 +2,9 @@
 module jrb_qec_meas
   import jrb_qec_pkg::*;
 #(
-    parameter int unsigned D = 5
+    parameter int unsigned D          = 5,
+    parameter int unsigned FLIP_SLOTS = FLIPQ_DEPTH,
+    parameter int unsigned OUT_SLOTS  = OUTQ_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,8 +23,8 @@ module jrb_qec_meas
     jrb_qec_ctl_if.meas  ctl
 );
 
-  localparam int unsigned FPTR_W = $clog2(FLIPQ_DEPTH) + 1;
-  localparam int unsigned OPTR_W = $clog2(OUTQ_DEPTH) + 1;
+  localparam int unsigned FPTR_W = $clog2(FLIP_SLOTS) + 1;
+  localparam int unsigned OPTR_W = $clog2(OUT_SLOTS) + 1;
   localparam int unsigned DISCARD_W = 16;  // outcomes still to drop after clears, saturating
 
   if (D < D_MIN || D > D_MAX) begin : g_distance_check
@@ -32,40 +34,40 @@ module jrb_qec_meas
   // FLIP QUEUE
   // A slot is filled when it lies between the head and the fill pointer, because the frame
   // unit fills slots strictly in reservation order.
-  logic [    QUBIT_W-1:0] slot_qubit                                               [FLIPQ_DEPTH];
-  logic [FLIPQ_DEPTH-1:0] slot_basis;
-  logic [FLIPQ_DEPTH-1:0] slot_flip;
-  logic [     FPTR_W-1:0] res_ptr;
-  logic [     FPTR_W-1:0] fill_ptr;
-  logic [     FPTR_W-1:0] head_ptr;
-  logic [     FPTR_W-1:0] flip_count;
-  logic [       FPTR_W:0] flip_claimed;  // slots with this cycle's reservation
+  logic [   QUBIT_W-1:0] slot_qubit                                               [FLIP_SLOTS];
+  logic [FLIP_SLOTS-1:0] slot_basis;
+  logic [FLIP_SLOTS-1:0] slot_flip;
+  logic [    FPTR_W-1:0] res_ptr;
+  logic [    FPTR_W-1:0] fill_ptr;
+  logic [    FPTR_W-1:0] head_ptr;
+  logic [    FPTR_W-1:0] flip_count;
+  logic [      FPTR_W:0] flip_claimed;  // slots with this cycle's reservation
 
   // OUTCOME QUEUE
-  logic [ OUTQ_DEPTH-1:0] raw_bit;
-  logic [     OPTR_W-1:0] raw_wr_ptr;
-  logic [     OPTR_W-1:0] raw_rd_ptr;
-  logic [     OPTR_W-1:0] raw_count;
+  logic [ OUT_SLOTS-1:0] raw_bit;
+  logic [    OPTR_W-1:0] raw_wr_ptr;
+  logic [    OPTR_W-1:0] raw_rd_ptr;
+  logic [    OPTR_W-1:0] raw_count;
 
   // OUTCOME INTAKE
-  logic [     FPTR_W-1:0] pending;  // reserved slots whose outcome has not arrived
-  logic [     FPTR_W-1:0] pending_next;
-  logic [  DISCARD_W-1:0] discard_left;
-  logic [    DISCARD_W:0] discard_sum;
-  logic                   raw_open;
-  logic                   accept;
-  logic                   slot_waiting;
-  logic                   drop_discard;
-  logic                   take;
-  logic                   unpaired;
-  logic                   unused_raw_bits;
+  logic [    FPTR_W-1:0] pending;  // reserved slots whose outcome has not arrived
+  logic [    FPTR_W-1:0] pending_next;
+  logic [ DISCARD_W-1:0] discard_left;
+  logic [   DISCARD_W:0] discard_sum;
+  logic                  raw_open;
+  logic                  accept;
+  logic                  slot_waiting;
+  logic                  drop_discard;
+  logic                  take;
+  logic                  unpaired;
+  logic                  unused_raw_bits;
 
   // PAIRING
-  logic [      SEQ_W-1:0] seq;
-  logic                   out_valid;
-  logic [     MEAS_W-1:0] out_data;
-  logic                   pair;
-  logic [     MEAS_W-1:0] pair_data;
+  logic [     SEQ_W-1:0] seq;
+  logic                  out_valid;
+  logic [    MEAS_W-1:0] out_data;
+  logic                  pair;
+  logic [    MEAS_W-1:0] pair_data;
 
   // LEVELS AND ROOM
   // Room counts this cycle's reservation, because the frame unit decides a cycle before the
@@ -73,9 +75,9 @@ module jrb_qec_meas
   assign flip_count = res_ptr - head_ptr;
   assign raw_count = raw_wr_ptr - raw_rd_ptr;
   assign flip_claimed = {1'b0, flip_count} + (FPTR_W + 1)'(flip.reserve);
-  assign flip.room = flip_claimed < (FPTR_W + 1)'(FLIPQ_DEPTH);
-  assign ctl.flipq_level = flip_count;
-  assign ctl.outq_level = raw_count;
+  assign flip.room = flip_claimed < (FPTR_W + 1)'(FLIP_SLOTS);
+  assign ctl.flipq_level = LEVEL_W'(flip_count);
+  assign ctl.outq_level = LEVEL_W'(raw_count);
 
   // SLOTS
   always_ff @(posedge clk) begin
@@ -102,7 +104,7 @@ module jrb_qec_meas
   // Outcomes owed to slots reserved before a clear are dropped first. An outcome meets a
   // waiting slot when one was reserved earlier or is reserved in this very cycle. Only the
   // port is gated by reset, since every register behind it is reset anyway.
-  assign raw_open = !ctl.clear && (raw_count != OPTR_W'(OUTQ_DEPTH));
+  assign raw_open = !ctl.clear && (raw_count != OPTR_W'(OUT_SLOTS));
   assign s_axis_meas_tready = rst_n && raw_open;
   assign accept = s_axis_meas_tvalid && raw_open;
   assign slot_waiting = (pending != '0) || flip.reserve;
