@@ -28,9 +28,15 @@ bind jrb_qec_dec jrb_qec_dec_chk #(
     .corrq_count     (corrq_count),
     .push            (push_valid_q),
     .push_round      (push_round_q),
+    .push_bits       (push_bits_q),
     .window_done     (stat.window_done),
     .launch          (launch),
     .launch_last     (plan_last),
+    .launch_rows     (plan_rows),
     .deferred_top    (ring_mark[W-1] && ring_deferred[W-1]),
+    .carry           (carry_q),
+    .idle            (state_q == ST_IDLE),
+    .decoding        (state_q == ST_DECODE),
+    .committing      (state_q == ST_COMMIT),
     .busy            (stat.busy)
 );

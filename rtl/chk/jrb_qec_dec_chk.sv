@@ -45,10 +45,16 @@ module jrb_qec_dec_chk
     input logic [QCOUNT_W-1:0] corrq_count,
     input logic                push,
     input logic [ ROUND_W-1:0] push_round,
+    input logic [   NDATA-1:0] push_bits,
     input logic                window_done,
     input logic                launch,
     input logic                launch_last,
+    input logic [  ROWS_W-1:0] launch_rows,
     input logic                deferred_top,  // layer W-1 holds a deferred end mark
+    input logic [       S-1:0] carry,         // flips into the next window's row 0
+    input logic                idle,
+    input logic                decoding,
+    input logic                committing,
     input logic                busy
 );
 
@@ -67,6 +73,28 @@ module jrb_qec_dec_chk
     end else if (push) begin
       pushed_q       <= 1'b1;
       pushed_round_q <= push_round;
+    end
+  end
+
+  // rows pushed and not yet taken, oldest at rows_taken
+  localparam int unsigned PTR_W = $clog2(CORRQ_DEPTH) + 1;
+
+  logic [ROUND_W-1:0] queued_round[CORRQ_DEPTH];
+  logic [  NDATA-1:0] queued_bits [CORRQ_DEPTH];
+  logic [  PTR_W-1:0] rows_pushed;
+  logic [  PTR_W-1:0] rows_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      rows_pushed <= '0;
+      rows_taken  <= '0;
+    end else begin
+      if (push) begin
+        queued_round[rows_pushed[PTR_W-2:0]] <= push_round;
+        queued_bits[rows_pushed[PTR_W-2:0]]  <= push_bits;
+      end
+      rows_pushed <= rows_pushed + PTR_W'(push);
+      rows_taken  <= rows_taken + PTR_W'(corr_valid && corr_ready);
     end
   end
 
@@ -99,6 +127,11 @@ module jrb_qec_dec_chk
   assert property (int'(ring_count) <= int'(RING));
   a_corrq_bound :
   assert property (corrq_count <= QCOUNT_W'(CORRQ_DEPTH));
+  a_corrq_level :
+  assert property (PTR_W'(corrq_count) == PTR_W'(rows_pushed - rows_taken));
+  a_corrq_order :
+  assert property (corr_valid |-> corr_round == queued_round[rows_taken[PTR_W-2:0]] &&
+      corr_bits == queued_bits[rows_taken[PTR_W-2:0]]);
   a_push_room :
   assert property (push |-> (corrq_count < QCOUNT_W'(CORRQ_DEPTH)) || (corr_valid && corr_ready));
 
@@ -135,14 +168,76 @@ module jrb_qec_dec_chk
   // COVER
   c_ring_full :
   cover property (ring_count == COUNT_W'(RING));
-  c_corrq_full :
+  cp_qec_corrq_full :
   cover property (corrq_count == QCOUNT_W'(CORRQ_DEPTH));
   c_last_window :
   cover property (launch && launch_last);
   c_normal_window :
   cover property (launch && !launch_last);
-  c_deferred_top :
+  cp_qec_deferred_mark :
   cover property (launch && !launch_last && deferred_top);
+  cp_qec_carry_nonzero :
+  cover property (graph_start && (carry != '0));
+  cp_qec_clear_dec_idle :
+  cover property (clear && idle);
+  cp_qec_clear_dec_decode :
+  cover property (clear && decoding);
+  cp_qec_clear_dec_commit :
+  cover property (clear && committing);
+
+  // last windows of each row count, up to W = 2D
+  logic [W:1] last_rows;
+
+  always_comb begin
+    last_rows = '0;
+    for (int unsigned n = 1; n <= W; n++)
+    last_rows[n] = launch && launch_last && (launch_rows == ROWS_W'(n));
+  end
+
+  cp_qec_last_rows_1 :
+  cover property (last_rows[1]);
+  cp_qec_last_rows_2 :
+  cover property (last_rows[2]);
+  cp_qec_last_rows_3 :
+  cover property (last_rows[3]);
+  cp_qec_last_rows_4 :
+  cover property (last_rows[4]);
+  cp_qec_last_rows_5 :
+  cover property (last_rows[5]);
+  cp_qec_last_rows_6 :
+  cover property (last_rows[6]);
+  if (W >= 7) begin : g_last_rows_7
+    cp_qec_last_rows_7 :
+    cover property (last_rows[7]);
+  end
+  if (W >= 8) begin : g_last_rows_8
+    cp_qec_last_rows_8 :
+    cover property (last_rows[8]);
+  end
+  if (W >= 9) begin : g_last_rows_9
+    cp_qec_last_rows_9 :
+    cover property (last_rows[9]);
+  end
+  if (W >= 10) begin : g_last_rows_10
+    cp_qec_last_rows_10 :
+    cover property (last_rows[10]);
+  end
+  if (W >= 11) begin : g_last_rows_11
+    cp_qec_last_rows_11 :
+    cover property (last_rows[11]);
+  end
+  if (W >= 12) begin : g_last_rows_12
+    cp_qec_last_rows_12 :
+    cover property (last_rows[12]);
+  end
+  if (W >= 13) begin : g_last_rows_13
+    cp_qec_last_rows_13 :
+    cover property (last_rows[13]);
+  end
+  if (W >= 14) begin : g_last_rows_14
+    cp_qec_last_rows_14 :
+    cover property (last_rows[14]);
+  end
   c_close_prev :
   cover property (layer_valid && layer_ready && layer_close_prev);
   c_close_no_layer :

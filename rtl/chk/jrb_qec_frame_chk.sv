@@ -2,7 +2,8 @@
 module jrb_qec_frame_chk
   import jrb_qec_pkg::*;
 #(
-    localparam int unsigned PTR_W = $clog2(OPQ_DEPTH) + 1
+    parameter  int unsigned DEPTH = OPQ_DEPTH,
+    localparam int unsigned PTR_W = $clog2(DEPTH) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,30 +39,40 @@ module jrb_qec_frame_chk
     input logic flip_fill,
 
     // QUEUE
-    input logic [  PTR_W-1:0] level,
-    input logic [  PTR_W-1:0] wr_ptr,
-    input logic [  PTR_W-1:0] fwd_ptr,
-    input logic [  PTR_W-1:0] frm_ptr,
-    input logic               write,
-    input logic [ROUND_W-1:0] write_stamp,
-    input logic               prev_valid,
-    input logic [ROUND_W-1:0] prev_stamp,
-    input logic [ROUND_W-1:0] write_round,
-    input logic               intake_busy,
+    input logic     [  PTR_W-1:0] level,
+    input logic     [  PTR_W-1:0] wr_ptr,
+    input logic     [  PTR_W-1:0] fwd_ptr,
+    input logic     [  PTR_W-1:0] frm_ptr,
+    input logic                   write,
+    input op_t                    write_op,         // with its effective stamp
+    input logic                   write_late,
+    input opclass_e               write_class,
+    input logic                   write_reordered,
+    input logic     [ROUND_W-1:0] write_stamp,
+    input logic                   prev_valid,
+    input logic     [ROUND_W-1:0] prev_stamp,
+    input logic     [ROUND_W-1:0] write_round,
+    input logic                   intake_busy,
 
     // POINTERS
-    input logic                   fwd_valid,
-    input opclass_e               fwd_class,
-    input logic                   fwd_advance,
-    input logic                   load,
-    input logic                   load_meas,
-    input logic                   frm_valid,
-    input logic                   frm_advance,
-    input logic                   frm_late,
-    input logic     [ROUND_W-1:0] frm_stamp,
-    input opclass_e               frm_class,
-    input logic                   exec,
-    input logic                   rot_executed
+    input logic fwd_valid,
+    input op_t fwd_op,
+    input logic fwd_late,
+    input opclass_e fwd_class,
+    input logic fwd_advance,
+    input logic load,
+    input logic load_meas,
+    input logic frm_valid,
+    input logic frm_advance,
+    input logic frm_late,
+    input logic [ROUND_W-1:0] frm_stamp,
+    input logic [OP_CODE_W-1:0] frm_code,
+    input opclass_e frm_class,
+    input logic frm_turn,  // the op at the frame pointer may execute when free
+    input logic reach_x,  // both frontiers, as sampled, have reached its stamp
+    input logic reach_z,
+    input logic exec,
+    input logic rot_executed
 );
 
   default clocking cb @(posedge clk);
@@ -116,13 +127,13 @@ module jrb_qec_frame_chk
 
   // QUEUE
   a_level_range :
-  assert property (level <= PTR_W'(OPQ_DEPTH));
+  assert property (level <= PTR_W'(DEPTH));
   a_no_overflow :
-  assert property (write |-> PTR_W'(wr_ptr - tail) < PTR_W'(OPQ_DEPTH));
+  assert property (write |-> PTR_W'(wr_ptr - tail) < PTR_W'(DEPTH));
   a_fwd_behind_write :
-  assert property (PTR_W'(wr_ptr - fwd_ptr) <= PTR_W'(OPQ_DEPTH));
+  assert property (PTR_W'(wr_ptr - fwd_ptr) <= PTR_W'(DEPTH));
   a_frm_behind_fwd :
-  assert property (!rot_executed |-> PTR_W'(fwd_ptr - frm_ptr) <= PTR_W'(OPQ_DEPTH));
+  assert property (!rot_executed |-> PTR_W'(fwd_ptr - frm_ptr) <= PTR_W'(DEPTH));
   a_frm_past_rotation :
   assert property (rot_executed |-> frm_ptr == PTR_W'(fwd_ptr + 1'b1));
   a_fwd_underflow :
@@ -135,6 +146,49 @@ module jrb_qec_frame_chk
   ) |-> !round_before(
       write_stamp, prev_stamp
   ));
+
+  a_late_flag :
+  assert property (write |-> write_late == round_before(write_stamp, write_round));
+
+  // QUEUE ORDER
+  // A copy of every op written, read at each pointer in turn.
+  typedef struct packed {
+    op_t      op;
+    logic     late;
+    opclass_e opclass;
+  } copy_t;
+
+  copy_t             copy         [DEPTH];
+  logic  [PTR_W-1:0] copy_written;
+  logic  [PTR_W-1:0] copy_fwd;
+  logic  [PTR_W-1:0] copy_frm;
+  copy_t             copy_at_fwd;
+  copy_t             copy_at_frm;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      copy_written <= '0;
+      copy_fwd     <= '0;
+      copy_frm     <= '0;
+    end else begin
+      if (write)
+        copy[copy_written[PTR_W-2:0]] <= '{op: write_op, late: write_late, opclass: write_class};
+      copy_written <= copy_written + PTR_W'(write);
+      copy_fwd     <= copy_fwd + PTR_W'(fwd_advance);
+      copy_frm     <= copy_frm + PTR_W'(frm_advance);
+    end
+  end
+
+  assign copy_at_fwd = copy[copy_fwd[PTR_W-2:0]];
+  assign copy_at_frm = copy[copy_frm[PTR_W-2:0]];
+
+  a_fwd_order :
+  assert property (fwd_valid |-> (copy_fwd != copy_written) && (fwd_op == copy_at_fwd.op) &&
+      (fwd_late == copy_at_fwd.late) && (fwd_class == copy_at_fwd.opclass));
+  a_frm_order :
+  assert property (frm_valid |-> (copy_frm != copy_written) &&
+      (frm_stamp == copy_at_frm.op.stamp) && (frm_code == copy_at_frm.op.code) &&
+      (frm_late == copy_at_frm.late) && (frm_class == copy_at_frm.opclass));
 
   // FORWARD ORDER
   // A measure is presented only with room, and reserves in its first cycle on the port.
@@ -197,6 +251,29 @@ module jrb_qec_frame_chk
   a_one_step :
   assert property (!(exec && (x_apply || z_apply)));
 
+  // No row of round r or later is applied while an op stamped r that is not late waits at the
+  // frame pointer or behind it, the op in the intake stage included.
+  logic x_passes_op;
+  logic z_passes_op;
+
+  always_comb begin
+    x_passes_op = write && !write_late && !round_before(x_held_round, write_stamp);
+    z_passes_op = write && !write_late && !round_before(z_held_round, write_stamp);
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      copy_t waiting;
+      waiting = copy[(32'(copy_frm[PTR_W-2:0])+i)%DEPTH];
+      if ((PTR_W'(i) < PTR_W'(copy_written - copy_frm)) && !waiting.late) begin
+        if (!round_before(x_held_round, waiting.op.stamp)) x_passes_op = 1'b1;
+        if (!round_before(z_held_round, waiting.op.stamp)) z_passes_op = 1'b1;
+      end
+    end
+  end
+
+  a_x_row_after_ops :
+  assert property (x_apply |-> !x_passes_op);
+  a_z_row_after_ops :
+  assert property (z_apply |-> !z_passes_op);
+
   // DECODER CONTRACT
   // The frame order relies on rows of one type arriving in round order and on frontiers that
   // never move back.
@@ -212,8 +289,26 @@ module jrb_qec_frame_chk
   // COVER
   c_meas_no_room :
   cover property (fwd_valid && (fwd_class == OPCLASS_MEASURE) && !flip_room);
-  c_inserted_x :
+  cp_qec_insert_x :
   cover property (m_valid && m_ready && m_user[OP_USER_INSERTED]);
+  cp_qec_opq_full :
+  cover property (!clear && !s_ready);
+  cp_qec_late_pauli :
+  cover property (write && write_late && (write_class == OPCLASS_PAULI));
+  cp_qec_late_clifford :
+  cover property (write && write_late &&
+      ((write_class == OPCLASS_CLIFFORD1) || (write_class == OPCLASS_CLIFFORD2)));
+  cp_qec_late_rotation :
+  cover property (write && write_late && (write_class == OPCLASS_ROTATION));
+  cp_qec_late_measure :
+  cover property (write && write_late && (write_class == OPCLASS_MEASURE));
+  cp_qec_late_reset :
+  cover property (write && write_late && (write_class == OPCLASS_RESET));
+  cp_qec_stamp_order :
+  cover property (write && write_reordered);
+  cp_qec_frontiers_hold :
+  cover property (!clear && frm_turn && (frm_class == OPCLASS_MEASURE) && !frm_late &&
+      !reach_x && !reach_z);
   c_row_before_op :
   cover property (x_apply && frm_valid);
   c_late_exec :
