@@ -1,0 +1,1 @@
+FORMAL_PROOFS += qec_progress
