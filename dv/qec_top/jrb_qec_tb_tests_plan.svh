@@ -279,8 +279,21 @@ endtask
 task automatic test_plan_last_rows();
   /*verilator no_inline_task*/
   qec_shot shot;
+  qec_shot open_shot;
   for (int n = 2; n <= 2 * D + 1; n++) run_shot(MEM_Z, n, 10000, 0, 0, shot);
   for (int n = 2; n <= 2 * D + 1; n++) run_shot(MEM_X, n, 10000, 0, 0, shot);
+  drain();
+
+  // deferred marks at the stated rate, from a one-type PERFECT beat and from FIRST. The stream
+  // that FIRST closes has no ops, so it follows a Z memory, whose data the plant has measured in
+  // the Z basis.
+  run_shot(MEM_X, 2 * D + 1, 10000, 333, 0, shot);
+  run_shot(MEM_Z, 3, 10000, 333, 0, shot);
+  drain();
+  open_shot = plant.plan_shot(MEM_Z, D, 10000, planned_round);
+  open_shot.aborted = 1;
+  for (int k = 0; k < D; k++) send_beat(open_shot.beat[k], open_shot.user[k], beat_time(333));
+  run_shot(MEM_Z, 2 * D, 10000, 333, 0, shot);
   drain();
   end_checks();
   expect_point("cp_qec_one_type_perfect_x");
