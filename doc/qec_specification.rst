@@ -926,7 +926,9 @@ The tests of this plan and what each asserts beyond the scoreboard:
        after it, DISCARDS at 4 after a clear with four outcomes owed, and a
        memory shot after each clear and after the reset
    * - ``qec_plan_last_rows``
-     - Z and X memories of 2 to W + 1 rounds against the model and the plant
+     - Z and X memories of 2 to W + 1 rounds against the model and the plant,
+       then deferred marks at the stated rate from a one-type PERFECT beat and
+       from FIRST inside an open stream
    * - ``qec_plan_carry``
      - the model's carry from the chosen defects, then a Z and an X memory
        with that flip
