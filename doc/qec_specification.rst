@@ -779,7 +779,7 @@ below say which cases the tests must reach, and each is a named
   ``dv/qec_top/jrb_qec_tb_tests_plan.svh``, run at D = 3 and D = 5. A test
   written for a testbench point requires at its end that the point was hit, so
   a change that stops the stimulus from reaching it fails the test. Each takes
-  1 to 3 seconds in the simulator (``make run-NAME``, compile included).
+  1 to 7 seconds in the simulator (``make run-NAME``, compile included).
 - Checker points are confirmed only by ``make coverage``, which merges the
   runs at both distances. The last windows of 7 to 10 rows exist only at
   D = 5. The test named for a point is the test that aims at it.
