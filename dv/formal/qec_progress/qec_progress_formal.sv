@@ -4,6 +4,7 @@ module qec_progress_formal
 #(
     parameter  int unsigned D      = 3,
     parameter  int unsigned TYPE   = TYPE_Z,
+    parameter  int unsigned FEWEST = 1,                // rows of the shortest window proved
     parameter  int unsigned ROWS   = 2 * D,            // rows of the longest window proved
     localparam int unsigned S      = (D * D - 1) / 2,
     localparam int unsigned W      = 2 * D,
@@ -50,7 +51,7 @@ module qec_progress_formal
   always_comb begin
     if (first) begin
       assume (!dut.busy_q && !dut.load_q && !dut.hold_q && !dut.grow_q && !dut.done_q);
-      assume ((rows != '0) && (rows <= ROWS_W'(ROWS)));
+      assume ((rows >= ROWS_W'(FEWEST)) && (rows <= ROWS_W'(ROWS)));
       assume ((defects >> (int'(rows) * S)) == '0);
     end
   end
