@@ -405,3 +405,49 @@ Decoding graph at two steps a cycle
        (a normal window still running at the FINAL beat, then the deepest
        last window); ``qec_graph_*`` and ``qec_dec_*`` keep every window
        bit-exact with the model
+   * - G2
+     - At D = 5 with beats a cycle apart, a stream of 10 X layers whose normal
+       window runs is closed by a FINAL beat that carries only Z, and five
+       one-round X streams follow. The X windows run as 10 rows, 5, 1, 1, 1,
+       1 and 1, a bound of 1,625 cycles against the 1,545 derived, because
+       the case list missed chains of three or more windows.
+     - medium
+     - The specification bounds the whole ring instead of listing cases.
+       Every window adds 1 + T, the layers ahead of the FINAL beat's last
+       window are at most W + C + 1 (one record waits in the front end behind
+       a full ring), and the largest chain depends on D. The bound for any
+       input is 284, 1,998 and 7,956 cycles at D = 3, 5 and 7, so the target
+       of 1,665 at D = 5 is a known miss for any input. The section describes
+       the chain as a directed case.
+     - ``make run-qec_latency_d5``, the directed chain case (the deepest
+       known pattern closed by a FINAL beat with Z alone, then five one-round
+       X streams, beats a cycle apart)
+   * - G3
+     - At D = 5 and the stated rate, a normal window is chosen at A_W + 2 and
+       a beat with FIRST, FINAL and PERFECT comes at A_W + 333. The open
+       stream's last window of 5 rows and the new stream's one-row window
+       follow the normal window, and the last outcome comes by A + 921,
+       above the 901 of the table, which assumed the decoder idle or running
+       one normal window.
+     - low
+     - The stated-rate table of the specification lists the windows that one
+       closing record can add, including this case and a one-round stream a
+       beat after it (681). The bound is 921 cycles at D = 5 and 121 at
+       D = 3.
+     - ``make run-qec_latency_d5``, the FIRST, FINAL and PERFECT beat at the
+       stated rate
+   * - G4
+     - An op stamped r waits on the Z frontier while Z decodes an earlier
+       stream, and one-round streams follow whose beats carry only X. Their X
+       rows wait behind the op until the correction queue and the ring are
+       full and the syndrome stream stalls, although the rule on the op
+       stream exempted the final beat and so claimed this could not happen.
+     - low
+     - The rule no longer exempts streams of one round, says that the stall
+       then lasts until the earlier windows end, and says that the latency
+       bounds hold only for inputs in which no op ahead of the final
+       measures waits in this way. The latency section cites the rule and
+       states its measurement conditions.
+     - the rule on the op stream under Pauli frame unit. ``qec_plan_corrq``
+       keeps the stall it describes, and every other top-level test keeps
+       the rule

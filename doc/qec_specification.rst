@@ -344,47 +344,80 @@ Latency from the FINAL beat
 
 The latency target at D = 5 is at most 1,665 cycles from the FINAL beat to the
 last corrected outcome of the measures stamped T+1. It is measured with both
-outputs always ready, every raw outcome of the D*D final measures accepted
-before the FINAL beat, and no other op waiting at the frame pointer ahead of
-those measures. We count from the cycle A in which the FINAL beat is accepted.
+outputs always ready and every raw outcome of the D*D final measures accepted
+before the FINAL beat. When the FINAL beat is accepted, the frame pointer must
+already wait at the first of those measures, and neither correction queue may
+be full. A testbench gets this by sending the measures early and no other op
+that waits on the frontiers. We count from the cycle A in which the FINAL beat
+is accepted.
+
+The bounds below hold for every input that keeps the input rules of this
+specification. A beat that is counted as a framing error is still an input,
+and so is a beat stream faster than the stated rate. Two of the rules on the
+op stream under Pauli frame unit carry the bound:
+
+- The final data measures reach ``m_axis_op`` before the FINAL beat, so the
+  frame pointer can wait at them.
+- While an op waits on the frontiers, both types keep getting layers. An op
+  that waits on one type while the other commits rows past it can fill a
+  correction queue. That decoder then stops committing, and the latency adds
+  the windows of the lagging type to its own.
+
 The path has these terms.
 
-- Front end. The beat's record enters the ring at the end of cycle A+1, so an
-  idle decoder chooses the last window in cycle A+2.
-- Windows ahead of the last one. When a window pushes its last row in cycle P,
-  the decoder chooses the next window in cycle P+1. A window that was chosen
-  before the FINAL record entered the ring was chosen in A+1 at the latest.
+- Front end. A beat is accepted while both rings hold fewer than W + C layers,
+  and its record enters the ring in the next cycle that the ring has room, so
+  one record can wait in the front end behind a full ring. With room in the
+  ring, the FINAL record enters at the end of cycle A+1, and an idle decoder
+  chooses the last window in cycle A+2. A record that waits behind a full ring
+  enters in the cycle after the running window pushes its first row, and
+  windows on the layers of the full ring run before any window that needs
+  the record.
+- Windows. When a window pushes its last row in cycle P, the decoder chooses
+  the next window in cycle P+1. A window that was chosen before the FINAL
+  record entered the ring was chosen in cycle A+1 at the latest.
 - Commit and frame. Let P be the cycle in which the later of the two decoders
-  pushes the last row of its last window. The pop moves its frontier to T+1
-  in cycle P+1. The frame takes that row into its row register in P+1,
-  samples the frontier and applies the row in P+2, and executes the D*D
-  measures one a cycle from P+3. Rows never wait in the correction queue,
-  because the op at the frame pointer is a final measure, stamped after every
-  row's round.
+  pushes the last row of the last window of the FINAL beat's stream, or of
+  the last window ahead of it for a type that the stream gave no layer. The pop
+  moves its frontier to T+1 in cycle P+1. The frame takes that row into its
+  row register in P+1, samples the frontier and applies the row in P+2, and
+  executes the D*D measures one a cycle from P+3. Rows never wait in the
+  correction queue, because the op at the frame pointer is a final measure,
+  stamped after every row's round, so no commit stops.
 - Pairing. Each flip reaches the pairing unit the cycle after its measure,
   pairs in the cycle after that, and its corrected outcome is presented in the
   next cycle. The last outcome is presented in cycle P + D*D + 5.
 
-A last window of y rows has the bound T(yS, y), which is 19 + 73y cycles at
-D = 5, 13 + 13y at D = 3 and 25 + 217y at D = 7.
+Every window therefore adds 1 + T cycles, counted from the end of the window
+before it, or from cycle A for the first one. A first window chosen in cycle
+A+2 adds one cycle more. We write T(yS, R) = a + b*y + R, with a = 3D + 4 and
+b = 3(D-1)S/2. A last window of y rows takes 19 + 73y cycles at D = 5,
+13 + 13y at D = 3 and 25 + 217y at D = 7, and a normal window 744, 88 and
+3,056.
 
 Latency at the stated rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At D = 3 and D = 5 every normal window is chosen 2 cycles after the beat of its
-W-th layer, with the decoder idle. The window before it has ended by then,
-because the W-th layer of a normal window comes C beats, at least C*333 cycles,
-after that of the normal window before, and a window ends within the budget. A
-stream's first normal window comes W beats after the FINAL beat of the stream
-before, later than that stream's last window ends (see below). So at the FINAL
-beat either the decoder is idle or one normal window is running, chosen in
-cycle A_W + 2, where A_W is the beat of its W-th layer. The beats of later
-layers come at A_W + 333 and A_W + 666, and the normal window ends by
-A_W + 2 + T(WS, C), which at D = 5 is A_W + 746. A beat at A_W + 999 or later
-finds it ended. After the normal window has committed its first C rows, the
-ring holds its other D layers and the layers of the later beats, fewer than W,
-so exactly one window follows, the last one. At D = 3 the normal window ends
-by A_W + 90, before the next beat, so only the idle case occurs.
+At D = 3 a window ends within 93 cycles of the beat that lets it be chosen,
+and the two windows of one record (below) within 107, so the decoder is idle at
+every beat.
+
+At D = 5 a normal window is chosen 2 cycles after the beat of its W-th layer,
+A_W, with the decoder idle, and ends by A_W + 2 + 744 = A_W + 746. The beats
+of later layers come at A_W + 333 and A_W + 666 at the earliest, and a beat at
+A_W + 999 or later finds it ended. After it has committed its first C rows the
+ring holds its other C layers and the layers of the later beats, fewer than W,
+so only last windows follow it. The record that closes the stream can add a
+second window:
+
+- A FINAL beat that carries the type puts an immediate mark on its own layer.
+- A FINAL beat without the type puts a deferred mark on the stream's last
+  layer. At A_W + 333 that is layer W - 1, so the normal window runs as it is
+  and a last window of C rows follows.
+- A beat with FIRST inside the open stream closes it with a deferred mark and
+  opens a new stream. With FINAL it is a one-round stream, whose one-row
+  window follows the last window of the stream it closed. This is the longest
+  case.
 
 .. list-table::
    :header-rows: 1
@@ -392,66 +425,145 @@ by A_W + 90, before the next beat, so only the idle case occurs.
    * - D
      - at the FINAL beat
      - the window ahead ends by
-     - last window
+     - windows after it
      - last row pushed by
      - last outcome by
    * - 5
-     - decoder idle
+     - decoder idle, FINAL closes up to W layers
      - none
-     - at most W = 10 rows, T = 749
-     - A + 2 + 749 = A + 751
+     - W = 10 rows (749)
+     - A + 751
      - A + 781
    * - 5
-     - normal window, FINAL beat at A_W + 333 or later
+     - decoder idle, FIRST with FINAL closes W - 1 layers
+     - none
+     - 9 rows (676), 1 row (92)
+     - A + 771
+     - A + 801
+   * - 5
+     - normal window, FINAL with the type at A_W + 333
      - A_W + 746 <= A + 413
-     - D + 1 = 6 rows, T = 457
-     - A + 413 + 1 + 457 = A + 871
+     - D + 1 = 6 rows (457)
+     - A + 871
      - A + 901
    * - 5
-     - normal window, FINAL beat at A_W + 666 or later
+     - normal window, FINAL without the type at A_W + 333
+     - A + 413
+     - C = 5 rows (384)
+     - A + 798
+     - A + 828
+   * - 5
+     - normal window, FIRST with FINAL and the type at A_W + 333
+     - A + 413
+     - 5 rows (384), 1 row (92)
+     - A + 891
+     - A + 921
+   * - 5
+     - normal window, FINAL with the type at A_W + 666
      - A_W + 746 <= A + 80
-     - D + 2 = 7 rows, T = 530
-     - A + 80 + 1 + 530 = A + 611
+     - D + 2 = 7 rows (530)
+     - A + 611
      - A + 641
+   * - 5
+     - one-round stream a beat after the case of 921, whose windows still run
+     - A - 333 + 891 = A + 558
+     - 1 row (92)
+     - A + 651
+     - A + 681
    * - 3
-     - decoder idle
+     - decoder idle, FINAL closes up to W layers
      - none
-     - at most W = 6 rows, T = 91
+     - W = 6 rows (91)
      - A + 93
      - A + 107
+   * - 3
+     - decoder idle, FIRST with FINAL closes W - 1 layers
+     - none
+     - 5 rows (78), 1 row (26)
+     - A + 107
+     - A + 121
 
-At the stated rate the latency is therefore at most 901 cycles at D = 5, under
-the 1,665 of the target, and 107 cycles at D = 3. A FINAL beat without the
-type's valid bit closes the stream with a deferred mark, and its last window
-then has fewer rows than in the table, so the bound holds for it too.
+At the stated rate the latency is therefore at most 921 cycles at D = 5, under
+the 1,665 of the target, and 121 cycles at D = 3. We checked the cases with a
+search over beat sequences at the stated rate, with every window at its bound
+(one stream of up to 21 rounds followed by three beats of every kind at gaps of
+333 to 1,000 cycles, and random sequences of up to 31 beats). It found no
+longer case.
 
 Latency for any beat timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When beats come closer than the stated rate, and always at D = 7 because its
-windows outlast the budget, the ring can hold up to W + C layers when the FINAL
-beat is accepted, the FINAL layer among them. A normal window commits C rows,
-so the windows that run before the stream's last window are one of these:
+windows outlast the budget, the decoder can fall behind by a whole ring. We
+bound the windows from what the ring can hold.
 
-- the rest of a normal window of the stream, which leaves at most W rows for
-  the last window;
-- the rest of a normal window of an earlier stream, then that stream's last
-  window of x rows, before the last window of y rows, with x + y <= W;
-- the rest of the last window of an earlier stream, of x rows, then one normal
-  window of the stream, before its last window of y rows, with x + y <= W;
-- the rest of the last window of an earlier stream, of x rows, before the last
-  window of y rows, with x + y <= W + C.
+- The windows that run from cycle A+1 up to the last window of the FINAL
+  beat's stream decode only layers that are uncommitted at A+1 or come with
+  the FINAL record. Later records belong to later streams, whose windows come
+  after.
+- At A the ring holds at most W + C - 1 layers, or the beat would not be
+  accepted. The record of the beat before can still enter at the end of A, and
+  the FINAL record can carry one more layer, so these windows commit at most
+  L = W + C + 1 layers.
+- Windows are chosen as if the decoder ran after every record. A normal
+  window needs W uncommitted layers with no end mark among them, apart from a
+  deferred mark on layer W - 1. Two normal windows commit 2C = W layers and
+  leave at most C + 1, too few for a third.
+- The C layers that a normal window decodes and leaves uncommitted belong to
+  its stream, with no end mark before the last of them. Unless a later normal
+  window takes them, they go to one last window of C rows or more.
 
-A normal window adds at most T(WS, C) + 1 cycles, and two last windows at most
-2 + T(xS, x) + T(yS, y), which grows with x + y only. The second and third
-cases are the longest, and with the front end and the frame they give at most
-1 + 744 + 2 + (38 + 73*10) + 30 = 1,545 cycles at D = 5,
-1 + 88 + 2 + (26 + 13*6) + 14 = 209 at D = 3 and
-1 + 3,056 + 2 + (50 + 217*14) + 54 = 6,201 at D = 7. The last case gives at
-most 1,165, 159 and 4,663. The final measures of an earlier stream wait at
-the frame pointer only until its last window has committed, and they are
-executed and paired within D*D + 5 cycles of that, inside these bounds. The
-D = 5 target thus holds for any input and any beat timing.
+A chain of k normal windows and m last windows that commits L layers takes
+(k + m)(1 + a) + b(L + kC) + L cycles, because the normal windows decode kC
+rows that they do not commit. For each k the largest chain has the most
+windows:
+
+- k = 0: L one-row windows, each a stream of one round.
+- k = 1: a normal window, a last window of C rows and C + 1 one-row windows.
+- k = 2: two normal windows, a last window of C rows and one one-row window.
+
+The k = 2 chain is one stream with W + C uncommitted layers, whose beats come a
+cycle apart, closed by a beat with FIRST, FINAL and the type. That beat opens a
+one-round stream, and its FIRST gives the open stream a deferred mark on layer
+W - 1 of the second normal window. The reference model runs the windows of
+this chain at D = 5 as 10, 10, 5 and 1 rows. A decoder that is idle at A+1
+holds fewer than W layers and no mark, so the FINAL record gives it at most the
+two windows of the stated rate (801 cycles at D = 5). With the front end and
+the frame the chains give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - D
+     - L
+     - k = 0
+     - k = 1
+     - k = 2
+     - bound
+   * - 3
+     - 10
+     - 284
+     - 264
+     - 272
+     - 284
+   * - 5
+     - 16
+     - 1,518
+     - 1,718
+     - 1,998
+     - 1,998
+   * - 7
+     - 22
+     - 5,400
+     - 6,600
+     - 7,956
+     - 7,956
+
+At D = 5 the bound for any input is 1,998 cycles, above the 1,665 of the
+target, so the target is not shown for any input and stays a known miss. The
+miss needs beats far faster than the stated rate and every window at its
+bound. The deepest windows we know take a fifth of their bound or less (see
+Deepest known pattern).
 
 Deepest known pattern
 ~~~~~~~~~~~~~~~~~~~~~
@@ -503,9 +615,47 @@ from the graph's start to its done. The last window takes five passes of 0,
 49, 15, 47 and 6 steps, which gives 76 cycles.
 
 The directed latency test sends the FINAL beat right after the beat of round
-r0 + 9, so that the normal window is still running when it is accepted. That
-beat comes faster than the stated rate, so the bound for any beat timing
-applies (1,545 cycles). The latency is measured by ``make run-qec_latency_d5``.
+r0 + 9, so that the normal window is still running when it is accepted. The
+last window then holds layers 5 to 10, and the bound of this case is
+1 + 744 + 1 + 457 + 30 = 1,233 cycles. The latency is measured by
+``make run-qec_latency_d5``.
+
+Chain of windows
+~~~~~~~~~~~~~~~~
+
+The directed chain case puts a normal window, the last window of its stream
+and five one-row windows ahead of the final measures, the k = 1 chain of Latency
+for any beat timing with one one-row window fewer. It uses the X memory of the
+deepest known pattern at D = 5, with the Z type marked random in CONFIG.
+
+- Stream A is rounds r0 to r0 + 10. The beats of r0 to r0 + 9 carry both valid
+  bits, FIRST on r0 only. Their X outcomes give the detection events of
+  layers 0 to 9 of the pattern, and their Z outcomes are zero. The beat of
+  r0 + 9 starts a normal X window on layers 0 to 9.
+- The beat of r0 + 10 has FINAL, the Z valid bit alone, zero Z outcomes and no
+  PERFECT. It gives X a deferred end mark on layer 9, which is layer W - 1 of
+  the running window, so a last X window of layers 5 to 9 follows it.
+- Rounds r0 + 11 to r0 + 15 are five streams of one round. Each beat has
+  FIRST, FINAL and PERFECT, the X valid bit alone and zero X outcomes, and
+  gives X a one-row window. The last of them is the FINAL beat of the
+  measurement, T = r0 + 15.
+- Each beat is presented in the cycle after the one before is accepted.
+- Before the first beat, 25 MX ops are sent, one for each data qubit, all
+  stamped T + 1 = r0 + 16, and no other op. Their 25 raw outcomes are zero
+  and are accepted before the beat of r0 + 11.
+
+The X windows then run in the order 10 rows (normal), 5, 1, 1, 1, 1 and 1.
+The latency is counted from the cycle the beat of round r0 + 15 is accepted to
+the cycle the 25th corrected outcome is presented, with both outputs always
+ready. The bound of this case is 1 + 744 + 1 + 384 + 5*(1 + 92) + 30 = 1,625
+cycles. The corrected outcomes are checked against the reference model.
+
+The same test runs the case of 921 cycles at the stated rate. The beats of r0
+to r0 + 9 are those above, one every 333 cycles. The beat of r0 + 10 comes 333
+cycles after the beat of r0 + 9 and has FIRST, FINAL and PERFECT, the X valid
+bit alone and zero X outcomes. Its FIRST comes while stream A is open
+(counted as ERR_FIRST), so it closes A and is a one-round stream of its own.
+Then T = r0 + 10, and the 25 MX ops are stamped r0 + 11.
 
 Pauli frame unit
 ----------------
@@ -617,9 +767,18 @@ the block can stall without them until a clear.
   of them in the op queue and the flip queue.
 - While an op waits on the frontiers, both types must keep getting layers.
   Rows of the type that moves on wait behind the op, and once 16 rows and a
-  full ring of that type are held, the syndrome stream stalls. A type that has
-  a layer in every round of a stream, apart from the reference round and the
-  final beat, never causes this.
+  full ring of that type are held, the syndrome stream stalls until the other
+  type commits past the op's stamp. When that type's stream is open and gets
+  no more layers, only a clear ends the stall. A type that has a layer in
+  every round of a stream of two or more rounds, apart from the reference
+  round and the final beat, never holds the block for good, because its
+  windows keep being chosen and the closing beat lets its last window run.
+  Streams of one round are not exempt, and they can stall the block for a
+  while. A run of one-round streams whose beats carry only X gives Z no
+  layers, so while an op waits on Z's windows of an earlier stream, X rows
+  pile up behind it and the syndrome stream stalls until those windows end.
+  The latency bounds under Window time hold only for inputs in which no op
+  ahead of the final measures waits in this way.
 
 Measurement pairing
 -------------------
