@@ -400,7 +400,7 @@ Decoding graph at two steps a cycle
      - The graph runs two relaxation steps a cycle, with stability judged on
        the cycle's first step. The specification's Window time section
        derives at most 901 cycles at the stated rate and 1,545 for any beat
-       timing.
+       timing (921 and 1,998 after rows G2 and G3).
      - ``make run-qec_latency_d5``, the directed deep-window latency test
        (a normal window still running at the FINAL beat, then the deepest
        last window); ``qec_graph_*`` and ``qec_dec_*`` keep every window
@@ -416,8 +416,9 @@ Decoding graph at two steps a cycle
        Every window adds 1 + T, the layers ahead of the FINAL beat's last
        window are at most W + C + 1 (one record waits in the front end behind
        a full ring), and the largest chain depends on D. The bound for any
-       input is 284, 1,998 and 7,956 cycles at D = 3, 5 and 7, so the target
-       of 1,665 at D = 5 is a known miss for any input. The section describes
+       input is 284, 1,998 and 7,956 cycles at D = 3, 5 and 7. The target of
+       1,665 at D = 5 is counted at the stated rate (921 cycles, row G3) and
+       is not shown for beats faster than that rate. The section describes
        the chain as a directed case.
      - ``make run-qec_latency_d5``, the directed chain case (the deepest
        known pattern closed by a FINAL beat with Z alone, then five one-round

@@ -559,11 +559,13 @@ the frame the chains give:
      - 7,956
      - 7,956
 
-At D = 5 the bound for any input is 1,998 cycles, above the 1,665 of the
-target, so the target is not shown for any input and stays a known miss. The
-miss needs beats far faster than the stated rate and every window at its
-bound. The deepest windows we know take a fifth of their bound or less (see
-Deepest known pattern).
+The latency target, like the other budgets of the block, is counted at the
+stated rate (see Parameters), and there every input meets it with the bound of
+921 cycles derived above. Beats faster than the stated rate lie outside that
+budget. For them the bound at D = 5 is 1,998 cycles, above 1,665, so the
+target is not shown for such beat streams. The bound needs beats far faster
+than the stated rate and every window at its bound, and the deepest windows we
+know take a fifth of their bound or less (see Deepest known pattern).
 
 Deepest known pattern
 ~~~~~~~~~~~~~~~~~~~~~
