@@ -46,8 +46,9 @@ module jrb_qec_front
   assign beat_outcomes[TYPE_Z] = s_axis_syn_tdata[2*S-1:S];
 
   // HANDSHAKE
-  // A beat is taken only while both decoders can take a record, so the output
-  // registers add no room beyond the rings.
+  // A beat is taken only while both decoders can take a record. The record of
+  // the beat before may still sit in the output registers then, so one record
+  // can wait there behind a full ring.
   logic [NTYPE-1:0] rec_valid;
   logic [NTYPE-1:0] rec_ready;
   logic             accept;
