@@ -6,8 +6,11 @@ shift 4
 mkdir -p "$(dirname "$log")"
 init=()
 [ -n "$dut" ] && init=(--two-state=random:"$seed" --two-state-module "$dut")
-timeout 1200 poppy sim "$@" --top "$top" --seed "$seed" "${init[@]}" >"$log" 2>&1
-rc=$?
+# A failing run can print an assertion message every cycle until its watchdog, so only the
+# first 64 MB of the log are kept. The run still goes to its end and its exit code decides.
+timeout 1200 poppy sim "$@" --top "$top" --seed "$seed" "${init[@]}" 2>&1 |
+  { head -c 67108864; cat >/dev/null; } >"$log"
+rc=${PIPESTATUS[0]}
 if [ $rc -ne 0 ]; then
   echo "exit $rc" >>"$log"
   exit 1
