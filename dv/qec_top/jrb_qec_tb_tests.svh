@@ -630,11 +630,13 @@ endtask
 
 `include "jrb_qec_tb_tests_meet.svh"
 `include "jrb_qec_tb_tests_rate.svh"
+`include "jrb_qec_tb_tests_mutants.svh"
 
 // TEST LIST
 task automatic run_test(input string name);
   do_reset();
   case (name)
+    "qec_stream_done_each": test_stream_done_each();
     "qec_zmem_p0": test_zmem_p0();
     "qec_zmem_p1": test_zmem_p1();
     "qec_xmem": test_xmem();

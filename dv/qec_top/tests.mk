@@ -32,6 +32,11 @@ $(foreach t,$(QEC_TOP_D7_TESTS),$(eval $(call qec_test,$(t)_d7,7,$(t),)))
 QEC_TOP_ALL := $(addsuffix _d3,$(QEC_TOP_TESTS)) $(addsuffix _d5,$(QEC_TOP_TESTS) \
   $(QEC_TOP_D5_TESTS)) $(addsuffix _d7,$(QEC_TOP_D7_TESTS))
 
+# faults that the tests above let through
+QEC_MUTANT_TESTS := qec_stream_done_each
+$(foreach t,$(QEC_MUTANT_TESTS),$(eval $(call qec_test,$(t)_d3,3,$(t),)))
+QEC_TOP_ALL += $(addsuffix _d3,$(QEC_MUTANT_TESTS))
+
 .PHONY: qec-top
 qec-top:
 	@mkdir -p $(BUILD)/test
