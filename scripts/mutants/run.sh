@@ -74,7 +74,9 @@ tests=$(for r in "${rows[@]}"; do awk -F'\t' -v r="$r" '$1 == r { print $7 }' "$
 # UNMUTATED BASELINE
 mkdir -p "$out"
 copy_tree "$out/base"
+# The baselines share MUTANT_JOBS with the rows, so that CI never runs more at once.
 for test in $tests; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   (
     if make -s --no-print-directory -C "$out/base" "run-$test" >"$out/base/$test.run.log" 2>&1; then
       echo pass >"$out/base/$test.status"
