@@ -1,10 +1,15 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/equiv_frame.sh ROW D [TUSER_WITH_TVALID]
+# usage: dv/mutants/equiv_miter.sh ROW UNIT D [WRAPPER_PARAMETERS], UNIT graph or frame
 set -eu
-row=$1 d=$2 tuser_with_tvalid=${3:-0}
+row=$1 unit=$2 d=$3 parameters=${4:-}
 table=dv/mutants/table.tsv
-work=build/mutants/equiv$row
-sources="jrb_qec_pkg.sv jrb_qec_corr_if.sv jrb_qec_flip_if.sv jrb_qec_ctl_if.sv jrb_qec_frame_opq.sv jrb_qec_frame.sv"
+work=build/mutants/equiv$row/d$d
+case $unit in
+  graph) sources="jrb_qec_pkg.sv jrb_qec_graph_if.sv jrb_qec_graph_edge.sv jrb_qec_graph_vertex.sv jrb_qec_graph.sv" ;;
+  frame) sources="jrb_qec_pkg.sv jrb_qec_corr_if.sv jrb_qec_flip_if.sv jrb_qec_ctl_if.sv jrb_qec_frame_opq.sv jrb_qec_frame.sv" ;;
+  *) echo "equiv_miter: unknown unit $unit"; exit 1 ;;
+esac
+top=${unit}_flat
 
 # mutated copy of the RTL
 rm -rf "$work"
@@ -12,10 +17,10 @@ mkdir -p "$work/gate"
 cp -r rtl "$work/gate/"
 python3 scripts/mutants/apply.py "$table" "$row" "$work/gate" >"$work/apply.log"
 
-files() { for f in $sources; do echo -n "$1/$f "; done; echo dv/mutants/frame_flat.sv; }
+files() { for f in $sources; do echo -n "$1/$f "; done; echo "dv/mutants/$top.sv"; }
 read_design() {
-  echo "read_slang $(files "$1") --top frame_flat -G D=$d -G TUSER_WITH_TVALID=$tuser_with_tvalid;
-    prep -top frame_flat; rename frame_flat $2; design -stash $2"
+  echo "read_slang $(files "$1") --top $top -G D=$d $parameters; prep -top $top; rename $top $2;
+    design -stash $2"
 }
 
 # MITER
@@ -35,6 +40,6 @@ yosys-abc -c "read_aiger $work/miter.aig; print_stats; dprove -v" >"$work/prove.
 if grep -q '^Networks are equivalent' "$work/prove.log"; then
   echo "row $row equivalent at D = $d"
 else
-  echo "row $row: equivalence not proved, see $work/prove.log"
+  echo "row $row: equivalence not proved at D = $d, see $work/prove.log"
   exit 1
 fi
