@@ -166,7 +166,8 @@ RTL and the reference model give the same correction bit for bit.
 
 The parity and activity rules depend only on the tree, so the RTL evaluates
 them in the same steps as the id rule. Steps taken at a fixed point change
-nothing, so the RTL may detect stability some cycles late.
+nothing, so the RTL may detect stability some cycles late. The RTL runs two
+steps a cycle (see Window time).
 
 Windows and commit
 ------------------
@@ -257,8 +258,19 @@ Within a pass, a parent tree spans at most N + 1 vertices with the boundary, so
 its depth is at most N. The final id of a vertex arrives along its tree path,
 so ids are stable within N steps. Subtree parities settle at most N steps after
 the tree and activities at most N steps after the root's parity, so a pass
-reaches its fixed point within 3N steps, and one more step shows that nothing
-changes. The first pass has no full edge, so it settles within 2 steps.
+reaches its fixed point after K <= 3N steps.
+
+The graph runs two steps a cycle. Each vertex evaluates the step twice between
+its registers, and the second evaluation reads the first-step id, parent,
+parity and activity of its neighbors, so the state after a cycle is the state
+after two steps, and fixed points, trees and corrections are those of one step
+at a time. A cycle counts as unchanged when its first step changes nothing.
+The second step then changes nothing either, because a step from a fixed point
+leaves the state as it is. A pass that reaches its fixed point after K steps
+therefore has its first unchanged cycle at cycle ceil(K/2) + 1 of the pass,
+which is at most 3N/2 + 1 because N is even at every D. The first pass has no
+full edge, and the load sets parity and activity to the defect, so its first
+cycle is unchanged.
 
 The RTL adds these cycles (measured by the graph's and the decoder's unit
 benches):
@@ -266,27 +278,29 @@ benches):
 .. list-table::
    :header-rows: 1
 
-   * - item
-     - cycles
-   * - window choice to the graph's start
+   * - event
+     - cycles after the event before
+   * - graph's start, after the window choice
      - 1
-   * - start to the first step
+   * - first cycle of steps, after the load
      - 2
-   * - first pass, which settles at once because the load sets parity and
-       activity to the defect
-     - 2
-   * - stability detection after the first unchanged step
+   * - stability seen, the cycle after an unchanged cycle
      - 1
-   * - growth, per pass that is not the last
+   * - each further pass: one cycle of growth, ceil(K/2) + 1 cycles of
+       steps, stability seen
+     - ceil(K/2) + 3, at most 3N/2 + 3
+   * - done, after the last stability
      - 1
-   * - done after the last detection, then the commit pipeline
-     - 1 + 2
-   * - commit, per row pushed, queue ready
+   * - first row pushed, through the commit pipeline
+     - 3
+   * - each further row pushed, queue ready
      - 1
 
-From the graph's start to its done this gives at most 4 + (D-1)*(3N + 3)
-cycles, and the worst-case window time from the choice to the push of the last
-row is 1 + 4 + (D-1)*(3N + 3) + 2 + R, with R the committed rows, at most W.
+From the graph's start to its done this gives at most 4 + (D-1)*(3N/2 + 3)
+cycles. We write T(N, R) = 7 + R + (D-1)*(3N/2 + 3) for the bound from the
+choice of a window of N vertices to the push of its last row, with R the
+committed rows (C in a normal window, every row in a last window). The
+worst case is a window of W rows that commits every row.
 
 .. list-table::
    :header-rows: 1
@@ -294,45 +308,356 @@ row is 1 + 4 + (D-1)*(3N + 3) + 2 + R, with R the committed rows, at most W.
    * - D
      - N
      - passes
-     - worst case (cycles)
+     - cycles a further pass
+     - worst case T(WS, W)
+     - normal window T(WS, C)
      - budget C*333
    * - 3
      - 24
      - 3
-     - 163
+     - 39
+     - 91
+     - 88
      - 999
    * - 5
      - 120
      - 5
-     - 1,469
+     - 183
+     - 749
+     - 744
      - 1,665
    * - 7
      - 336
      - 7
-     - 6,087
+     - 507
+     - 3,063
+     - 3,056
      - 2,331
 
-At D = 5 the bound is under budget, so the stream never stalls at the stated
-rate while the correction queues drain (see the rules on the op stream under
-Pauli frame unit). At D = 7 it is not, and the D = 7 target is stated only at
-p = 1%.
+At D = 3 and D = 5 the bound is under budget, so the stream never stalls at the
+stated rate while the correction queues drain (see the rules on the op stream
+under Pauli frame unit). At D = 7 it is not, and the D = 7 target is stated
+only at p = 1%.
 
-The same bound does not give the latency target at D = 5 (at most 1,665 cycles
-from the FINAL beat to the last corrected outcome of the measures stamped T+1).
-A normal window may start one round before the FINAL beat, with up to 1,136 of
-its 1,469 cycles left when the beat arrives. The last window then has D+1 rows
-(N = 72) and a bound of 1 + 4 + 4*219 + 2 + 6 = 889 cycles, and the D*D
-measures are executed, paired and presented one a cycle after both frontiers
-pass T+1. The derived bound for any input is therefore about 2,100 cycles. When
-the last window is the only one left at the FINAL beat, the bound is 1,469 plus
-the frame's work. The latency is measured with both outputs always ready and
-every raw outcome of the final measures accepted before the FINAL beat.
+Latency from the FINAL beat
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The patterns that come nearest the bound have the largest clusters and the
-longest trees: every vertex of the window a defect (one cluster of N vertices),
-and the defects of a long path through the window graph that touches no vertex
-next to the spatial boundary, with the lowest id at one end (the deepest tree).
-The top-level tests run both at D = 5.
+The latency target at D = 5 is at most 1,665 cycles from the FINAL beat to the
+last corrected outcome of the measures stamped T+1. It is measured with both
+outputs always ready and every raw outcome of the D*D final measures accepted
+before the FINAL beat. When the FINAL beat is accepted, the frame pointer must
+already wait at the first of those measures, and neither correction queue may
+be full. A testbench gets this by sending the measures early and no other op
+that waits on the frontiers. We count from the cycle A in which the FINAL beat
+is accepted.
+
+The bounds below hold for every input that keeps the input rules of this
+specification. A beat that is counted as a framing error is still an input,
+and so is a beat stream faster than the stated rate. Two of the rules on the
+op stream under Pauli frame unit carry the bound:
+
+- The final data measures reach ``m_axis_op`` before the FINAL beat, so the
+  frame pointer can wait at them.
+- While an op waits on the frontiers, both types keep getting layers. An op
+  that waits on one type while the other commits rows past it can fill a
+  correction queue. That decoder then stops committing, and the latency adds
+  the windows of the lagging type to its own.
+
+The path has these terms.
+
+- Front end. A beat is accepted while both rings hold fewer than W + C layers,
+  and its record enters the ring in the next cycle that the ring has room, so
+  one record can wait in the front end behind a full ring. With room in the
+  ring, the FINAL record enters at the end of cycle A+1, and an idle decoder
+  chooses the last window in cycle A+2. A record that waits behind a full ring
+  enters in the cycle after the running window pushes its first row, and
+  windows on the layers of the full ring run before any window that needs
+  the record.
+- Windows. When a window pushes its last row in cycle P, the decoder chooses
+  the next window in cycle P+1. A window that was chosen before the FINAL
+  record entered the ring was chosen in cycle A+1 at the latest.
+- Commit and frame. Let P be the cycle in which the later of the two decoders
+  pushes the last row of the last window of the FINAL beat's stream, or of
+  the last window ahead of it for a type that the stream gave no layer. The pop
+  moves its frontier to T+1 in cycle P+1. The frame takes that row into its
+  row register in P+1, samples the frontier and applies the row in P+2, and
+  executes the D*D measures one a cycle from P+3. Rows never wait in the
+  correction queue, because the op at the frame pointer is a final measure,
+  stamped after every row's round, so no commit stops.
+- Pairing. Each flip reaches the pairing unit the cycle after its measure,
+  pairs in the cycle after that, and its corrected outcome is presented in the
+  next cycle. The last outcome is presented in cycle P + D*D + 5.
+
+Every window therefore adds 1 + T cycles, counted from the end of the window
+before it, or from cycle A for the first one. A first window chosen in cycle
+A+2 adds one cycle more. We write T(yS, R) = a + b*y + R, with a = 3D + 4 and
+b = 3(D-1)S/2. A last window of y rows takes 19 + 73y cycles at D = 5,
+13 + 13y at D = 3 and 25 + 217y at D = 7, and a normal window 744, 88 and
+3,056.
+
+Latency at the stated rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At D = 3 a window ends within 93 cycles of the beat that lets it be chosen,
+and the two windows of one record (below) within 107, so the decoder is idle at
+every beat.
+
+At D = 5 a normal window is chosen 2 cycles after the beat of its W-th layer,
+A_W, with the decoder idle, and ends by A_W + 2 + 744 = A_W + 746. The beats
+of later layers come at A_W + 333 and A_W + 666 at the earliest, and a beat at
+A_W + 999 or later finds it ended. After it has committed its first C rows the
+ring holds its other C layers and the layers of the later beats, fewer than W,
+so only last windows follow it. The record that closes the stream can add a
+second window:
+
+- A FINAL beat that carries the type puts an immediate mark on its own layer.
+- A FINAL beat without the type puts a deferred mark on the stream's last
+  layer. At A_W + 333 that is layer W - 1, so the normal window runs as it is
+  and a last window of C rows follows.
+- A beat with FIRST inside the open stream closes it with a deferred mark and
+  opens a new stream. With FINAL it is a one-round stream, whose one-row
+  window follows the last window of the stream it closed. This is the longest
+  case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - D
+     - at the FINAL beat
+     - the window ahead ends by
+     - windows after it
+     - last row pushed by
+     - last outcome by
+   * - 5
+     - decoder idle, FINAL closes up to W layers
+     - none
+     - W = 10 rows (749)
+     - A + 751
+     - A + 781
+   * - 5
+     - decoder idle, FIRST with FINAL closes W - 1 layers
+     - none
+     - 9 rows (676), 1 row (92)
+     - A + 771
+     - A + 801
+   * - 5
+     - normal window, FINAL with the type at A_W + 333
+     - A_W + 746 <= A + 413
+     - D + 1 = 6 rows (457)
+     - A + 871
+     - A + 901
+   * - 5
+     - normal window, FINAL without the type at A_W + 333
+     - A + 413
+     - C = 5 rows (384)
+     - A + 798
+     - A + 828
+   * - 5
+     - normal window, FIRST with FINAL and the type at A_W + 333
+     - A + 413
+     - 5 rows (384), 1 row (92)
+     - A + 891
+     - A + 921
+   * - 5
+     - normal window, FINAL with the type at A_W + 666
+     - A_W + 746 <= A + 80
+     - D + 2 = 7 rows (530)
+     - A + 611
+     - A + 641
+   * - 5
+     - one-round stream a beat after the case of 921, whose windows still run
+     - A - 333 + 891 = A + 558
+     - 1 row (92)
+     - A + 651
+     - A + 681
+   * - 3
+     - decoder idle, FINAL closes up to W layers
+     - none
+     - W = 6 rows (91)
+     - A + 93
+     - A + 107
+   * - 3
+     - decoder idle, FIRST with FINAL closes W - 1 layers
+     - none
+     - 5 rows (78), 1 row (26)
+     - A + 107
+     - A + 121
+
+At the stated rate the latency is therefore at most 921 cycles at D = 5, under
+the 1,665 of the target, and 121 cycles at D = 3. We checked the cases with a
+search over beat sequences at the stated rate, with every window at its bound
+(one stream of up to 21 rounds followed by three beats of every kind at gaps of
+333 to 1,000 cycles, and random sequences of up to 31 beats). It found no
+longer case.
+
+Latency for any beat timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When beats come closer than the stated rate, and always at D = 7 because its
+windows outlast the budget, the decoder can fall behind by a whole ring. We
+bound the windows from what the ring can hold.
+
+- The windows that run from cycle A+1 up to the last window of the FINAL
+  beat's stream decode only layers that are uncommitted at A+1 or come with
+  the FINAL record. Later records belong to later streams, whose windows come
+  after.
+- At A the ring holds at most W + C - 1 layers, or the beat would not be
+  accepted. The record of the beat before can still enter at the end of A, and
+  the FINAL record can carry one more layer, so these windows commit at most
+  L = W + C + 1 layers.
+- Windows are chosen as if the decoder ran after every record. A normal
+  window needs W uncommitted layers with no end mark among them, apart from a
+  deferred mark on layer W - 1. Two normal windows commit 2C = W layers and
+  leave at most C + 1, too few for a third.
+- The C layers that a normal window decodes and leaves uncommitted belong to
+  its stream, with no end mark before the last of them. Unless a later normal
+  window takes them, they go to one last window of C rows or more.
+
+A chain of k normal windows and m last windows that commits L layers takes
+(k + m)(1 + a) + b(L + kC) + L cycles, because the normal windows decode kC
+rows that they do not commit. For each k the largest chain has the most
+windows:
+
+- k = 0: L one-row windows, each a stream of one round.
+- k = 1: a normal window, a last window of C rows and C + 1 one-row windows.
+- k = 2: two normal windows, a last window of C rows and one one-row window.
+
+The k = 2 chain is one stream with W + C uncommitted layers, whose beats come a
+cycle apart, closed by a beat with FIRST, FINAL and the type. That beat opens a
+one-round stream, and its FIRST gives the open stream a deferred mark on layer
+W - 1 of the second normal window. The reference model runs the windows of
+this chain at D = 5 as 10, 10, 5 and 1 rows. A decoder that is idle at A+1
+holds fewer than W layers and no mark, so the FINAL record gives it at most the
+two windows of the stated rate (801 cycles at D = 5). With the front end and
+the frame the chains give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - D
+     - L
+     - k = 0
+     - k = 1
+     - k = 2
+     - bound
+   * - 3
+     - 10
+     - 284
+     - 264
+     - 272
+     - 284
+   * - 5
+     - 16
+     - 1,518
+     - 1,718
+     - 1,998
+     - 1,998
+   * - 7
+     - 22
+     - 5,400
+     - 6,600
+     - 7,956
+     - 7,956
+
+The latency target, like the other budgets of the block, is counted at the
+stated rate (see Parameters), and there every input meets it with the bound of
+921 cycles derived above. Beats faster than the stated rate lie outside that
+budget. For them the bound at D = 5 is 1,998 cycles, above 1,665, so the
+target is not shown for such beat streams. The bound needs beats far faster
+than the stated rate and every window at its bound, and the deepest windows we
+know take a fifth of their bound or less (see Deepest known pattern).
+
+Deepest known pattern
+~~~~~~~~~~~~~~~~~~~~~
+
+The bound's worst case is not reached, because it needs 3N steps in every pass
+after the first, which takes a tree of depth N each time. The deepest trees
+come from long chains of defects whose lowest id sits at one end, so that the
+id travels the whole chain, then the parity travels back and the activity out
+again. The pattern below is the slowest pair of windows we know, found by a
+local search over defect sets with the decoding rule. It is given as detection
+events of the X type in an X memory at D = 5, with the Z type marked random in
+CONFIG and free of events, over a stream of W + 1 = 11 rounds r0 to r0 + 10.
+Layer k is round r0 + k. The beat of round r0 + 9 starts a normal window on
+layers 0 to 9, and the FINAL beat with PERFECT at round r0 + 10 closes the
+stream, so the last window holds layers 5 to 10. The normal window carries no
+flips into it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - layer
+     - X-type stabilizers with a detection event
+   * - 0
+     - 0, 2, 3, 4, 5, 7, 10
+   * - 1
+     - 3, 7, 8, 9, 11
+   * - 2
+     - 0, 2, 4, 6, 8, 11
+   * - 3
+     - 0, 1, 3, 5, 7, 11
+   * - 4
+     - 0, 1, 5, 7, 11
+   * - 5
+     - 0, 1, 5, 6, 7, 8, 11
+   * - 6
+     - 0, 1, 8, 10, 11
+   * - 7
+     - 0, 1, 4, 5, 6, 10, 11
+   * - 8
+     - 0, 1, 3, 4, 5, 8, 9, 10, 11
+   * - 9
+     - 0, 2, 4, 8
+   * - 10
+     - 1, 4, 5, 8, 9
+
+Under the decoding rule the normal window takes five passes of 0, 150, 5, 107
+and 6 steps, with a tree 51 deep in its second pass, which gives 151 cycles
+from the graph's start to its done. The last window takes five passes of 0,
+49, 15, 47 and 6 steps, which gives 76 cycles.
+
+The directed latency test sends the FINAL beat right after the beat of round
+r0 + 9, so that the normal window is still running when it is accepted. The
+last window then holds layers 5 to 10, and the bound of this case is
+1 + 744 + 1 + 457 + 30 = 1,233 cycles. The latency is measured by
+``make run-qec_latency_d5``.
+
+Chain of windows
+~~~~~~~~~~~~~~~~
+
+The directed chain case puts a normal window, the last window of its stream
+and five one-row windows ahead of the final measures, the k = 1 chain of Latency
+for any beat timing with one one-row window fewer. It uses the X memory of the
+deepest known pattern at D = 5, with the Z type marked random in CONFIG.
+
+- Stream A is rounds r0 to r0 + 10. The beats of r0 to r0 + 9 carry both valid
+  bits, FIRST on r0 only. Their X outcomes give the detection events of
+  layers 0 to 9 of the pattern, and their Z outcomes are zero. The beat of
+  r0 + 9 starts a normal X window on layers 0 to 9.
+- The beat of r0 + 10 has FINAL, the Z valid bit alone, zero Z outcomes and no
+  PERFECT. It gives X a deferred end mark on layer 9, which is layer W - 1 of
+  the running window, so a last X window of layers 5 to 9 follows it.
+- Rounds r0 + 11 to r0 + 15 are five streams of one round. Each beat has
+  FIRST, FINAL and PERFECT, the X valid bit alone and zero X outcomes, and
+  gives X a one-row window. The last of them is the FINAL beat of the
+  measurement, T = r0 + 15.
+- Each beat is presented in the cycle after the one before is accepted.
+- Before the first beat, 25 MX ops are sent, one for each data qubit, all
+  stamped T + 1 = r0 + 16, and no other op. Their 25 raw outcomes are zero
+  and are accepted before the beat of r0 + 11.
+
+The X windows then run in the order 10 rows (normal), 5, 1, 1, 1, 1 and 1.
+The latency is counted from the cycle the beat of round r0 + 15 is accepted to
+the cycle the 25th corrected outcome is presented, with both outputs always
+ready. The bound of this case is 1 + 744 + 1 + 384 + 5*(1 + 92) + 30 = 1,625
+cycles. The corrected outcomes are checked against the reference model.
+
+The same test runs the case of 921 cycles at the stated rate. The beats of r0
+to r0 + 9 are those above, one every 333 cycles. The beat of r0 + 10 comes 333
+cycles after the beat of r0 + 9 and has FIRST, FINAL and PERFECT, the X valid
+bit alone and zero X outcomes. Its FIRST comes while stream A is open
+(counted as ERR_FIRST), so it closes A and is a one-round stream of its own.
+Then T = r0 + 10, and the 25 MX ops are stamped r0 + 11.
 
 Pauli frame unit
 ----------------
@@ -444,9 +769,18 @@ the block can stall without them until a clear.
   of them in the op queue and the flip queue.
 - While an op waits on the frontiers, both types must keep getting layers.
   Rows of the type that moves on wait behind the op, and once 16 rows and a
-  full ring of that type are held, the syndrome stream stalls. A type that has
-  a layer in every round of a stream, apart from the reference round and the
-  final beat, never causes this.
+  full ring of that type are held, the syndrome stream stalls until the other
+  type commits past the op's stamp. When that type's stream is open and gets
+  no more layers, only a clear ends the stall. A type that has a layer in
+  every round of a stream of two or more rounds, apart from the reference
+  round and the final beat, never holds the block for good, because its
+  windows keep being chosen and the closing beat lets its last window run.
+  Streams of one round are not exempt, and they can stall the block for a
+  while. A run of one-round streams whose beats carry only X gives Z no
+  layers, so while an op waits on Z's windows of an earlier stream, X rows
+  pile up behind it and the syndrome stream stalls until those windows end.
+  The latency bounds under Window time hold only for inputs in which no op
+  ahead of the final measures waits in this way.
 
 Measurement pairing
 -------------------
@@ -573,3 +907,189 @@ Targets
 The noise of the statistical targets is phenomenological: independent X and Z
 flips of each data qubit with probability p before every round, and a flip of
 each syndrome outcome with probability p.
+
+Test plan
+---------
+
+Every top-level test runs the block against the reference model and the
+plant. The scoreboard hands each accepted syndrome beat, op and raw outcome to
+the model in the order the model takes them within a cycle, and compares with
+it every correction row that the frame unit takes from a decoder (round and
+bits, in push order for each type), every op first presented on
+``m_axis_op`` with its TUSER, and every corrected outcome. At the end of a
+test it reads back ERR, EVENT, every counter, level and frontier, STATUS and
+the frame, and compares them with the model. After a clear, WINDOWS and
+WEIGHT may lag the model by the rows it had committed and the block had not
+applied. The plant checks every corrected outcome of a memory shot against the
+intended circuit, as the Targets section states. A test therefore passes only
+when the block matches the model on everything it presents. The cover points
+below say which cases the tests must reach, and each is a named
+``cover property`` whose label is the point name.
+
+- Points on internal signals sit in the bound checkers and are listed in
+  ``dv/coverage/points_qec_chk.txt``. Points seen at the ports sit in the
+  testbench (``dv/qec_top/jrb_qec_tb_cover.sv``) and are listed in
+  ``dv/coverage/points_qec_tb.txt``. ``make coverage`` fails when a listed
+  point is missing from the merged coverage data or has no hit.
+- A testbench point combines the ports with what the testbench knows of the
+  stream framing and the clear cycle. It reads the monitor at the falling edge,
+  so that its flags hold for exactly the next rising edge. Every run ends with
+  a log line (``testbench cover points``) that names the testbench points it
+  hit.
+- The tests of this plan are ``qec_plan_*`` in
+  ``dv/qec_top/jrb_qec_tb_tests_plan.svh``, run at D = 3 and D = 5. A test
+  written for a testbench point requires at its end that the point was hit, so
+  a change that stops the stimulus from reaching it fails the test. Each takes
+  1 to 7 seconds in the simulator (``make run-NAME``, compile included).
+- Checker points are confirmed only by ``make coverage``, which merges the
+  runs at both distances. The last windows of 7 to 10 rows exist only at
+  D = 5. The test named for a point is the test that aims at it.
+
+Three aimed tests need notes. ``qec_plan_corrq`` holds an op stamped one round
+after a stream's first round, whose one X layer stays uncommitted because the
+later beats carry only the Z type. The Z decoder commits rows behind the op
+until its correction queue and its ring are full and the syndrome stream
+stalls, which is the stall that the rules on the op stream under Pauli frame
+unit warn of, and a clear ends it. ``qec_plan_last_rows`` runs memories of 2
+to W + 1 noisy rounds. The measured type then gets n + 1 layers with an
+immediate end mark, and the other type n - 1 layers with a deferred mark,
+which gives every last window size and a deferred mark on layer W - 1.
+``qec_plan_carry`` flips one outcome in the round that gives row C - 1 of the
+first window, and asks the model before the run that the window carries that
+flip into the next one.
+
+.. list-table:: Cover points in the checkers
+   :header-rows: 1
+
+   * - point
+     - meaning
+     - observed in
+     - test
+   * - ``cp_qec_deferred_mark``
+     - a window whose last layer has a deferred end mark
+     - decoder checker
+     - ``qec_plan_last_rows``
+   * - ``cp_qec_last_rows_1`` to ``cp_qec_last_rows_10``
+     - a last window of each row count from 1 to W (1 to 6 at D = 3)
+     - decoder checker
+     - ``qec_plan_last_rows``
+   * - ``cp_qec_carry_nonzero``
+     - a normal window that carries a flip into the next window's row 0
+     - decoder checker
+     - ``qec_plan_carry``
+   * - ``cp_qec_corrq_full``
+     - a correction queue full
+     - decoder checker
+     - ``qec_plan_corrq``
+   * - ``cp_qec_clear_dec_idle``, ``cp_qec_clear_dec_decode``,
+       ``cp_qec_clear_dec_commit``
+     - a clear while the decoder is idle, decodes a window, or commits rows
+     - decoder checker
+     - ``qec_plan_clear`` (idle, decode), ``qec_plan_corrq`` (commit)
+   * - ``cp_qec_opq_full``
+     - the op queue full
+     - frame checker
+     - ``qec_plan_queues``
+   * - ``cp_qec_flipq_full``, ``cp_qec_outq_full``
+     - the flip queue full, the raw outcome queue full
+     - pairing checker
+     - ``qec_plan_queues``
+   * - ``cp_qec_late_pauli``, ``cp_qec_late_clifford``,
+       ``cp_qec_late_rotation``, ``cp_qec_late_measure``,
+       ``cp_qec_late_reset``
+     - a late op of each class
+     - frame checker
+     - ``qec_plan_late``
+   * - ``cp_qec_stamp_order``
+     - an op that takes the previous effective stamp
+     - frame checker
+     - ``qec_plan_late``, ``qec_plan_errors``
+   * - ``cp_qec_insert_x``
+     - an X inserted ahead of a Z rotation
+     - frame checker
+     - ``qec_plan_late``
+   * - ``cp_qec_frontiers_hold``
+     - a measure at the frame pointer held because both frontiers are below
+       its stamp
+     - frame checker
+     - ``qec_plan_queues``
+   * - ``cp_qec_clear_owed``
+     - a clear with reserved slots whose outcomes have not arrived
+     - pairing checker
+     - ``qec_plan_clear``
+
+.. list-table:: Cover points in the testbench
+   :header-rows: 1
+
+   * - point
+     - meaning
+     - observed at
+     - test
+   * - ``cp_qec_err_no_stream``, ``cp_qec_err_perfect``,
+       ``cp_qec_err_first``, ``cp_qec_err_bad_op``, ``cp_qec_err_late``,
+       ``cp_qec_err_stamp``, ``cp_qec_err_unpaired``
+     - a read of the error's ERR_COUNT word returns a non-zero count
+     - AXI4-Lite port
+     - ``qec_plan_errors``
+   * - ``cp_qec_one_type_perfect_x``, ``cp_qec_one_type_perfect_z``
+     - an open stream closed by a FINAL PERFECT beat that carries only that
+       type (row Q1 of the design review)
+     - syndrome port, stream framing
+     - ``qec_plan_last_rows``
+   * - ``cp_qec_discards``
+     - a read of DISCARDS returns a non-zero count
+     - AXI4-Lite port
+     - ``qec_plan_clear``
+   * - ``cp_qec_stalls``
+     - a read of STALLS_X or STALLS_Z returns a non-zero count
+     - AXI4-Lite port
+     - ``qec_plan_corrq``
+   * - ``cp_qec_inserted_x``, ``cp_qec_late_forward``
+     - an op taken from ``m_axis_op`` with TUSER's inserted or late bit
+     - op output port
+     - ``qec_plan_late``
+   * - ``cp_qec_one_round_stream``
+     - a beat with FIRST and FINAL accepted while no stream is open
+     - syndrome port, stream framing
+     - ``qec_plan_errors``
+   * - ``cp_qec_clear_open_stream``
+     - a clear cycle with a stream open
+     - clear cycle, stream framing
+     - ``qec_plan_clear``, ``qec_plan_corrq``
+   * - ``cp_qec_reset_open_stream``
+     - ``rst_n`` low with a stream open
+     - ``rst_n``, stream framing
+     - ``qec_plan_clear``
+
+The tests of this plan and what each asserts beyond the scoreboard:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - asserts
+   * - ``qec_plan_errors``
+     - every error counted as the model counts it, each counter read back
+       non-zero, and a stream of one round
+   * - ``qec_plan_late``
+     - five late ops, one of each class, an inserted X ahead of an on-time and
+       a late rotation, and one op that takes the previous stamp, each counted
+   * - ``qec_plan_queues``
+     - the op stream refused with OPQ_LEVEL at 63 or 64, then 64 of 65 measures
+       forwarded with FLIPQ_LEVEL and OUTQ_LEVEL at 64, no outcome refused and
+       none corrected before the rounds reach their stamp, and all 65 after
+   * - ``qec_plan_corrq``
+     - the syndrome stream stalled with the stream open, the Z decoder busy,
+       FRONTIER_X at the first round, STALLS_Z non-zero and at least 16 model
+       rows owed, then a clean memory shot after the clear
+   * - ``qec_plan_clear``
+     - both decoders busy just before the clear and no window time recorded
+       after it, DISCARDS at 4 after a clear with four outcomes owed, and a
+       memory shot after each clear and after the reset
+   * - ``qec_plan_last_rows``
+     - Z and X memories of 2 to W + 1 rounds against the model and the plant,
+       then deferred marks at the stated rate from a one-type PERFECT beat and
+       from FIRST inside an open stream
+   * - ``qec_plan_carry``
+     - the model's carry from the chosen defects, then a Z and an X memory
+       with that flip
