@@ -8,6 +8,7 @@ function automatic bit frontiers_passed(input logic [31:0] frontier_x,
 endfunction
 
 task automatic test_stream_done_each();
+  /*verilator no_inline_task*/
   int lengths[3] = '{2, 2, 3};
   int unsigned close_round[3];
   bit seen[3];
