@@ -7,24 +7,35 @@ import sys
 
 TARGET = 0.90
 
-# design files by unit, first match wins
+# design files by block and unit, first match wins
 GROUPS = [
-    (r"jrb_(\w+_)?pkg\.sv", "packages"),
-    (r"jrb_\w+_if\.sv", "interfaces"),
-    (r"jrb_top\.sv", "top"),
-    (r"jrb_ram_sp\.sv", "ram"),
-    (r"jrb_host(_\w+)?\.sv", "host"),
-    (r"jrb_ctrl\.sv", "ctrl"),
-    (r"jrb_rand(_\w+)?\.sv", "rand"),
-    (r"jrb_cliff1(_\w+)?\.sv", "cliff1"),
-    (r"jrb_cliff2(_\w+)?\.sv", "cliff2"),
-    (r"jrb_emit(_\w+)?\.sv", "emit"),
-    (r"jrb_demod(_\w+)?\.sv", "demod"),
-    (r"jrb_disc\.sv", "disc"),
-    (r"jrb_stats\.sv", "stats"),
+    (r"jrb_qec_pkg\.sv", "jrb_qec", "qec_pkg"),
+    (r"jrb_qec_\w+_if\.sv", "jrb_qec", "qec_if"),
+    (r"jrb_qec\.sv", "jrb_qec", "qec_top"),
+    (r"jrb_qec_graph(_\w+)?\.sv", "jrb_qec", "qec_graph"),
+    (r"jrb_qec_dec(_\w+)?\.sv", "jrb_qec", "qec_dec"),
+    (r"jrb_qec_front\.sv", "jrb_qec", "qec_front"),
+    (r"jrb_qec_frame(_\w+)?\.sv", "jrb_qec", "qec_frame"),
+    (r"jrb_qec_meas\.sv", "jrb_qec", "qec_meas"),
+    (r"jrb_qec_host(_\w+)?\.sv", "jrb_qec", "qec_host"),
+    (r"jrb_(\w+_)?pkg\.sv", "jrb_top", "packages"),
+    (r"jrb_\w+_if\.sv", "jrb_top", "interfaces"),
+    (r"jrb_top\.sv", "jrb_top", "top"),
+    (r"jrb_ram_sp\.sv", "jrb_top", "ram"),
+    (r"jrb_host(_\w+)?\.sv", "jrb_top", "host"),
+    (r"jrb_ctrl\.sv", "jrb_top", "ctrl"),
+    (r"jrb_rand(_\w+)?\.sv", "jrb_top", "rand"),
+    (r"jrb_cliff1(_\w+)?\.sv", "jrb_top", "cliff1"),
+    (r"jrb_cliff2(_\w+)?\.sv", "jrb_top", "cliff2"),
+    (r"jrb_emit(_\w+)?\.sv", "jrb_top", "emit"),
+    (r"jrb_demod(_\w+)?\.sv", "jrb_top", "demod"),
+    (r"jrb_disc\.sv", "jrb_top", "disc"),
+    (r"jrb_stats\.sv", "jrb_top", "stats"),
 ]
-UNITS = ["host", "ctrl", "rand", "cliff1", "cliff2", "emit", "demod", "disc", "stats"]
-OTHER_GROUPS = ["packages", "interfaces", "top", "ram"]
+BLOCKS = ["jrb_top", "jrb_qec"]
+UNITS = ["host", "ctrl", "rand", "cliff1", "cliff2", "emit", "demod", "disc", "stats",
+         "qec_graph", "qec_dec", "qec_front", "qec_frame", "qec_meas", "qec_host"]
+OTHER_GROUPS = ["packages", "interfaces", "top", "ram", "qec_pkg", "qec_if", "qec_top"]
 
 # Verilator's point comments: arms of if/else chains, case items and ?: arms are branches,
 # and every line or branch point also marks the source lines of its statements.
@@ -39,9 +50,9 @@ class Failure(Exception):
 
 def group_of(path):
     name = os.path.basename(path)
-    for pattern, group in GROUPS:
+    for pattern, block, group in GROUPS:
         if re.fullmatch(pattern, name):
-            return group
+            return block, group
     raise Failure(f"design file {path} belongs to no unit or group")
 
 
@@ -273,6 +284,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
     parser.add_argument("--runs", required=True)
+    parser.add_argument("--benches", required=True)
     parser.add_argument("--tests", required=True)
     parser.add_argument("--known-fail", default="")
     parser.add_argument("--exclusions", required=True)
@@ -300,22 +312,23 @@ def main():
     excluded = apply_exclusions(points, exclusions)
     per_file, holes = figures(points, excluded)
 
-    # every design file is in the data unless it holds no statements; the syndrome decoder
-    # block (jrb_qec*) is not yet part of the coverage run
+    # every design file is in the data unless it holds no statements
     design_files = sorted(os.path.join("rtl", name) for name in os.listdir("rtl")
-                          if name.endswith(".sv") and not name.startswith("jrb_qec"))
+                          if name.endswith(".sv"))
     for path_name in per_file:
         if path_name not in design_files:
             raise Failure(f"coverage data names {path_name}, which is not in rtl/")
     per_group = collections.OrderedDict((group, Tally()) for group in UNITS + OTHER_GROUPS)
+    per_block = collections.OrderedDict((block, Tally()) for block in BLOCKS)
     members = collections.defaultdict(list)
     for path_name in design_files:
-        group = group_of(path_name)
+        block, group = group_of(path_name)
         members[group].append(path_name)
         if path_name in per_file:
             per_group[group].add(per_file[path_name])
+            per_block[block].add(per_file[path_name])
     design = Tally()
-    for tally in per_group.values():
+    for tally in per_block.values():
         design.add(tally)
 
     out = []
@@ -323,7 +336,8 @@ def main():
     out.append("")
     out.append(f"tests: {', '.join(f'{n} {k}' for k, n in sorted(test_summary.items()))}"
                f" of {len(tests)}")
-    out.append(f"target: {TARGET:.0%} of lines and of branches, for the design and each unit")
+    out.append(f"target: {TARGET:.0%} of lines and of branches, for the design, each block "
+               f"and each unit")
     out.append("")
     out.append(f"{'group':12s} {'lines':>15s} {'':>6s} {'branches':>15s} {'':>6s}")
 
@@ -334,9 +348,13 @@ def main():
                 f"{percent(tally.branches_hit, tally.branches)}")
 
     out.append(row("design", design))
+    for block, tally in per_block.items():
+        out.append(row(block, tally))
     for group, tally in per_group.items():
         out.append(row(group, tally))
-    for name, tally in [("design", design)] + [(unit, per_group[unit]) for unit in UNITS]:
+    targets = [("design", design)] + list(per_block.items())
+    targets += [(unit, per_group[unit]) for unit in UNITS]
+    for name, tally in targets:
         for what, ratio in (("lines", tally.line_ratio()), ("branches", tally.branch_ratio())):
             if ratio is None:
                 problems.append(f"{name} has no {what} in the coverage data")
@@ -366,6 +384,18 @@ def main():
     if not exclusions:
         out.append("none")
 
+    # A point of a testbench or checker may exist only in the builds of some distances, so each
+    # listed point is looked up in every bench and counts the hits of all of them.
+    if not os.path.isdir(args.benches):
+        raise Failure(f"bench data folder {args.benches} is missing")
+    bench_names = collections.defaultdict(list)
+    for bench_file in sorted(os.listdir(args.benches)):
+        if not bench_file.endswith(".dat"):
+            continue
+        _, bench_user, bench_bins = read_data(os.path.join(args.benches, bench_file))
+        for name in set(bench_user) | set(bench_bins):
+            bench_names[name].append(bench_file[:-4])
+
     out.append("")
     out.append("COVER POINTS")
     point_files = args.points.split()
@@ -386,7 +416,7 @@ def main():
             continue
         if not hits:
             problems.append(f"cover point {name} ({where}) was never hit")
-        out.append(f"{name:40s} {hits}")
+        out.append(f"{name:40s} {hits:10d}  {' '.join(bench_names.get(name, []))}")
 
     out.append("")
     out.append("HOLES")

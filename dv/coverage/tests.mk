@@ -9,27 +9,47 @@ COV_JOBS ?= $(JOBS)
 COV_TIMEOUT ?= 3600
 COV_VL_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
   --coverage-line --coverage-user -Wno-fatal
-COV_VLT := rtl/lint.vlt rtl/lint_unit.vlt rtl/chk/lint_chk.vlt dv/top/tb.vlt
+COV_VLT := rtl/lint.vlt rtl/lint_unit.vlt rtl/lint_qec.vlt rtl/chk/lint_chk.vlt dv/top/tb.vlt
 COV_MAKE := $(MAKE) -s --no-print-directory
 
-# The decoder block's tests stay out of coverage until the block is closed.
-COV_TESTS = $(filter-out qec_%,$(TESTS))
+# TESTS LEFT OUT
+# Each of these reaches no line, branch or cover point that the other tests miss, measured as
+# dv/coverage/README.rst states. The model's self-test and the geometry dump build no design
+# file apart from the decoder block's package, whose functions carry no points. The decoder
+# block's tests at D = 7 stay in make test.
+COV_LEFT_OUT := qec_model_selftest qec_geometry_dump
+COV_TESTS = $(filter-out $(COV_LEFT_OUT) qec_%_d7,$(TESTS))
 
-# one bench per top module; every test of a bench must list the same sources
-cov_tests_of = $(foreach t,$(COV_TESTS),$(if $(filter $(1),$($(t)_TOP)),$(t)))
-cov_compile_args = $(filter-out +%,$($(1)_ARGS)) $(filter +incdir+% +define+%,$($(1)_ARGS))
+# A bench is one top module built with one set of sources, defines and parameters, so a
+# testbench run at several distances gives one bench per distance (NAME_COV_BENCH). Every test
+# of a bench must list the same sources.
+qec_graph_d3_COV_BENCH := tb_qec_graph_d3
+qec_graph_d5_COV_BENCH := tb_qec_graph_d5
+qec_graph_d7_COV_BENCH := tb_qec_graph_d7
+qec_graph_worst_COV_BENCH := tb_qec_graph_d5
+qec_dec_d3_COV_BENCH := tb_qec_dec_d3
+qec_dec_d5_COV_BENCH := tb_qec_dec_d5
+qec_dec_d7_COV_BENCH := tb_qec_dec_d7
+
+cov_bench = $(or $($(1)_COV_BENCH),$($(1)_TOP))
+cov_tests_of = $(foreach t,$(COV_TESTS),$(if $(filter $(1),$(call cov_bench,$(t))),$(t)))
+cov_top = $($(firstword $(call cov_tests_of,$(1)))_TOP)
+cov_compile_args = $(subst -G ,-G,$(filter-out +%,$($(1)_ARGS)) \
+  $(filter +incdir+% +define+%,$($(1)_ARGS)))
 cov_run_args = $(subst $(BUILD)/test/,$(COV_DIR)/run/,\
   $(filter-out +incdir+% +define+%,$(filter +%,$($(1)_ARGS))))
-COV_BENCHES = $(sort $(foreach t,$(COV_TESTS),$($(t)_TOP)))
+COV_BENCHES = $(sort $(foreach t,$(COV_TESTS),$(call cov_bench,$(t))))
 cov_same = $(if $(subst x$(1)x,,x$(2)x)$(subst x$(2)x,,x$(1)x),,same)
 cov_differ = $(strip $(foreach t,$(call cov_tests_of,$(1)),$(if $(call cov_same,$(call \
   cov_compile_args,$(t)),$(call cov_compile_args,$(firstword $(call cov_tests_of,$(1))))),,$(t))))
 
-# The runs of about ten minutes go first, then the other top-level tests, whose bench takes
-# longest to build, then the unit tests.
+# The longest runs go first, then the other top-level tests, whose benches take longest to
+# build, then the unit tests.
 COV_SLOW := top_rb2_decay top_irb1_extra top_irb2_cz top_rb1_decay top_rb2_random
-COV_ORDER = $(filter $(COV_SLOW),$(COV_TESTS)) $(filter-out $(COV_SLOW),$(call cov_tests_of,tb)) \
-  $(filter-out $(call cov_tests_of,tb),$(COV_TESTS))
+COV_LEAD_BENCHES := tb tb_qec_d5 tb_qec_d3
+COV_LEAD_TESTS = $(foreach b,$(COV_LEAD_BENCHES),$(call cov_tests_of,$(b)))
+COV_ORDER = $(filter $(COV_SLOW),$(COV_TESTS)) $(filter-out $(COV_SLOW),$(COV_LEAD_TESTS)) \
+  $(filter-out $(COV_SLOW) $(COV_LEAD_TESTS),$(COV_TESTS))
 
 # Prerequisites are expanded a second time because this file is read before the test lists
 # of the other folders.
@@ -45,21 +65,26 @@ coverage:
 
 cov-build: $$(addprefix cov-build-,$$(COV_BENCHES))
 
+# Threads of one build: the RB engine's bench takes longest, the unit benches least. A build
+# leaves the job server of make -j, which would otherwise let the running tests starve its
+# compiles down to one at a time.
+cov_build_jobs = $(if $(filter tb,$(1)),$(COV_JOBS),$(if $(filter $(COV_LEAD_BENCHES),$(1)),4,2))
+
 cov-build-%:
 	@mkdir -p $(COV_DIR)/obj
 	@$(if $(call cov_differ,$*),echo "FAIL coverage build of $*: $(call cov_differ,$*) differ in sources \
 	  from $(firstword $(call cov_tests_of,$*))"; exit 1)
 	@echo "coverage build $*"
-	@verilator $(COV_VL_FLAGS) -j $(if $(filter tb,$*),$(COV_JOBS),2) $(COV_VLT) \
-	  $(call cov_compile_args,$(firstword $(call cov_tests_of,$*))) --top-module $* \
-	  -Mdir $(COV_DIR)/obj/$* -o V$* > $(COV_DIR)/obj/$*.log 2>&1 \
+	@env -u MAKEFLAGS -u MFLAGS verilator $(COV_VL_FLAGS) -j $(call cov_build_jobs,$*) $(COV_VLT) \
+	  $(call cov_compile_args,$(firstword $(call cov_tests_of,$*))) --top-module $(call cov_top,$*) \
+	  -Mdir $(COV_DIR)/obj/$* -o V$(call cov_top,$*) > $(COV_DIR)/obj/$*.log 2>&1 \
 	  || { echo "FAIL coverage build of $* (see $(COV_DIR)/obj/$*.log)"; exit 1; }
 
 # one test: exit 0, a pass line and no fail line, as in the simulator
-cov-run-%: cov-build-$$($$*_TOP)
+cov-run-%: cov-build-$$(call cov_bench,$$*)
 	@mkdir -p $(COV_DIR)/run
 	@rm -f $(COV_DIR)/run/$*.result $(COV_DIR)/run/$*.dat
-	@{ timeout $(COV_TIMEOUT) $(COV_DIR)/obj/$($*_TOP)/V$($*_TOP) \
+	@{ timeout $(COV_TIMEOUT) $(COV_DIR)/obj/$(call cov_bench,$*)/V$($*_TOP) \
 	    +verilator+seed+$(or $($*_SEED),1) +verilator+rand+reset+2 \
 	    +verilator+error+limit+1000000 +verilator+coverage+file+$(COV_DIR)/run/$*.dat \
 	    $(call cov_run_args,$*) > $(COV_DIR)/run/$*.log 2>&1 \
@@ -67,8 +92,16 @@ cov-run-%: cov-build-$$($$*_TOP)
 	  && { echo pass > $(COV_DIR)/run/$*.result; echo "pass $* (coverage)"; } \
 	  || { echo fail > $(COV_DIR)/run/$*.result; echo "FAIL $* in the coverage run (see $(COV_DIR)/run/$*.log)"; exit 1; }
 
+# The data are merged by bench first, so that the report can say in which builds each cover
+# point exists, then across benches.
 cov-report:
-	@verilator_coverage --write $(COV_DIR)/merged.dat $(wildcard $(COV_DIR)/run/*.dat)
+	@rm -rf $(COV_DIR)/bench $(COV_DIR)/merged.dat
+	@mkdir -p $(COV_DIR)/bench
+	@$(foreach b,$(COV_BENCHES),files="$(wildcard $(patsubst %,$(COV_DIR)/run/%.dat,$(call \
+	  cov_tests_of,$(b))))"; [ -z "$$files" ] || verilator_coverage --write $(COV_DIR)/bench/$(b).dat \
+	  $$files || exit 1;)
+	@verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/bench/*.dat
 	@python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --runs $(COV_DIR)/run \
+	  --benches $(COV_DIR)/bench \
 	  --tests "$(COV_TESTS)" --known-fail "$(KNOWN_FAIL)" --exclusions dv/coverage/exclusions.txt \
 	  --points "$(wildcard dv/coverage/points_*.txt)" --out $(COV_DIR)/report.txt
