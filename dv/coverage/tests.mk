@@ -9,15 +9,18 @@ COV_JOBS ?= $(JOBS)
 COV_TIMEOUT ?= 3600
 COV_VL_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
   --coverage-line --coverage-user -Wno-fatal
-COV_VLT := rtl/lint.vlt rtl/lint_unit.vlt rtl/lint_qec.vlt rtl/chk/lint_chk.vlt dv/top/tb.vlt
+COV_VLT := rtl/lint.vlt rtl/lint_unit.vlt rtl/lint_qec.vlt rtl/chk/lint_chk.vlt dv/top/tb.vlt \
+  dv/qec_top/tb.vlt
 COV_MAKE := $(MAKE) -s --no-print-directory
 
 # TESTS LEFT OUT
-# Each of these reaches no line, branch or cover point that the other tests miss, measured as
-# dv/coverage/README.rst states. The model's self-test and the geometry dump build no design
-# file apart from the decoder block's package, whose functions carry no points. The decoder
-# block's tests at D = 7 stay in make test.
-COV_LEFT_OUT := qec_model_selftest qec_geometry_dump
+# The RB tests below reach no line, branch or cover point that the other tests miss, measured
+# as dv/coverage/README.rst states. The model's self-test and the geometry dump build no
+# design file apart from the decoder block's package, whose functions carry no points. The
+# decoder block's tests at D = 7 are left out too and run in make test only.
+COV_LEFT_OUT := top_rb1_decay top_rb2_decay top_irb1_extra top_irb2_cz top_rb2_random \
+  top_rb2_ilv_one_sided top_adc_gap_phase top_holdoff_after_reset top_rb2_e2e \
+  qec_model_selftest qec_geometry_dump
 COV_TESTS = $(filter-out $(COV_LEFT_OUT) qec_%_d7,$(TESTS))
 
 # A bench is one top module built with one set of sources, defines and parameters, so a
@@ -45,7 +48,8 @@ cov_differ = $(strip $(foreach t,$(call cov_tests_of,$(1)),$(if $(call cov_same,
 
 # The longest runs go first, then the other top-level tests, whose benches take longest to
 # build, then the unit tests.
-COV_SLOW := top_rb2_decay top_irb1_extra top_irb2_cz top_rb1_decay top_rb2_random
+COV_SLOW := top_abort_sweep_rb2 top_rb2_abort_random top_rb2_fast_4096 qec_random_mix_d5 \
+  qec_random_ops_d5 qec_random_clear_d5 qec_throughput_d5 qec_latency_d5
 COV_LEAD_BENCHES := tb tb_qec_d5 tb_qec_d3
 COV_LEAD_TESTS = $(foreach b,$(COV_LEAD_BENCHES),$(call cov_tests_of,$(b)))
 COV_ORDER = $(filter $(COV_SLOW),$(COV_TESTS)) $(filter-out $(COV_SLOW),$(COV_LEAD_TESTS)) \

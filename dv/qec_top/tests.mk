@@ -64,8 +64,8 @@ qec-verilator: $(addprefix qec-verilator-d,$(QEC_VL_D))
 qec-verilator-d%:
 	@mkdir -p $(VL_DIR)/qec_d$*
 	verilator --binary --timing --assert -j $(VL_JOBS) --x-assign unique --x-initial unique \
-	  rtl/lint.vlt rtl/lint_qec.vlt rtl/chk/lint_chk.vlt dv/top/tb.vlt $(QEC_TOP_ARGS) \
-	  +define+QEC_D=$* --top-module tb_qec -Mdir $(VL_DIR)/qec_d$* -o Vtb_qec
+	  rtl/lint.vlt rtl/lint_qec.vlt rtl/chk/lint_chk.vlt dv/top/tb.vlt dv/qec_top/tb.vlt \
+	  $(QEC_TOP_ARGS) +define+QEC_D=$* --top-module tb_qec -Mdir $(VL_DIR)/qec_d$* -o Vtb_qec
 
 # TESTBENCH LINT
 # make lint also reads every testbench of the block with slang, the top-level one at each
