@@ -14,12 +14,15 @@ COV_VLT := rtl/lint.vlt rtl/lint_unit.vlt rtl/lint_qec.vlt rtl/chk/lint_chk.vlt 
 COV_MAKE := $(MAKE) -s --no-print-directory
 
 # TESTS LEFT OUT
-# The RB tests below reach no line, branch or cover point that the other tests miss, measured
-# as dv/coverage/README.rst states. The model's self-test and the geometry dump build no
+# The RB tests below, and every test of the unit benches below, reach no line, branch or cover
+# point that the other tests miss, measured as dv/coverage/README.rst states. The model's self-test and the geometry dump build no
 # design file apart from the decoder block's package, whose functions carry no points. The
 # decoder block's tests at D = 7 are left out too and run in make test only.
-COV_LEFT_OUT := top_rb1_decay top_rb2_decay top_irb1_extra top_irb2_cz top_rb2_random \
+COV_LEFT_OUT_BENCHES := tb_cliff2 tb_cliff2_units tb_demod tb_gen tb_gen2 tb_model \
+  tb_model_tables tb_plant tb_rand tb_boundary2q
+COV_LEFT_OUT = top_rb1_decay top_rb2_decay top_irb1_extra top_irb2_cz top_rb2_random \
   top_rb2_ilv_one_sided top_adc_gap_phase top_holdoff_after_reset top_rb2_e2e \
+  $(foreach t,$(TESTS),$(if $(filter $(COV_LEFT_OUT_BENCHES),$($(t)_TOP)),$(t))) \
   qec_model_selftest qec_geometry_dump
 COV_TESTS = $(filter-out $(COV_LEFT_OUT) qec_%_d7,$(TESTS))
 
