@@ -251,9 +251,13 @@ task automatic latency_directed(ref qec_shot shots[$]);
   hold_perfect = 1;
   r0 = planned_round;
   done = 0;
+  // The shot comes back through a local of the forked block, because Verilator drops a task's
+  // output argument that is a variable of the forking task.
   fork
     begin
-      run_shot(MEM_X, n, 0, 333, 0, shot, pattern);
+      qec_shot forked_shot;
+      run_shot(MEM_X, n, 0, 333, 0, forked_shot, pattern);
+      shot = forked_shot;
       done = 1;
     end
   join_none
