@@ -15,11 +15,11 @@ COV_MAKE := $(MAKE) -s --no-print-directory
 
 # TESTS LEFT OUT
 # The RB tests below, and every test of the unit benches below, reach no line, branch or cover
-# point that the other tests miss, measured as dv/coverage/README.rst states. The model's self-test and the geometry dump build no
+# point that the top-level tests and tb_emit miss, measured as dv/coverage/README.rst states. The model's self-test and the geometry dump build no
 # design file apart from the decoder block's package, whose functions carry no points. The
 # decoder block's tests at D = 7 are left out too and run in make test only.
 COV_LEFT_OUT_BENCHES := tb_cliff2 tb_cliff2_units tb_demod tb_gen tb_gen2 tb_model \
-  tb_model_tables tb_plant tb_rand tb_boundary2q
+  tb_model_tables tb_plant tb_rand tb_boundary2q tb_qec_graph tb_qec_dec tb_qec_frame
 COV_LEFT_OUT = top_rb1_decay top_rb2_decay top_irb1_extra top_irb2_cz top_rb2_random \
   top_rb2_ilv_one_sided top_adc_gap_phase top_holdoff_after_reset top_rb2_e2e \
   $(foreach t,$(TESTS),$(if $(filter $(COV_LEFT_OUT_BENCHES),$($(t)_TOP)),$(t))) \
@@ -29,14 +29,6 @@ COV_TESTS = $(filter-out $(COV_LEFT_OUT) qec_%_d7,$(TESTS))
 # A bench is one top module built with one set of sources, defines and parameters, so a
 # testbench run at several distances gives one bench per distance (NAME_COV_BENCH). Every test
 # of a bench must list the same sources.
-qec_graph_d3_COV_BENCH := tb_qec_graph_d3
-qec_graph_d5_COV_BENCH := tb_qec_graph_d5
-qec_graph_d7_COV_BENCH := tb_qec_graph_d7
-qec_graph_worst_COV_BENCH := tb_qec_graph_d5
-qec_dec_d3_COV_BENCH := tb_qec_dec_d3
-qec_dec_d5_COV_BENCH := tb_qec_dec_d5
-qec_dec_d7_COV_BENCH := tb_qec_dec_d7
-
 cov_bench = $(or $($(1)_COV_BENCH),$($(1)_TOP))
 cov_tests_of = $(foreach t,$(COV_TESTS),$(if $(filter $(1),$(call cov_bench,$(t))),$(t)))
 cov_top = $($(firstword $(call cov_tests_of,$(1)))_TOP)
@@ -51,8 +43,8 @@ cov_differ = $(strip $(foreach t,$(call cov_tests_of,$(1)),$(if $(call cov_same,
 
 # The longest runs go first, then the other top-level tests, whose benches take longest to
 # build, then the unit tests.
-COV_SLOW := top_abort_sweep_rb2 top_rb2_abort_random top_rb2_fast_4096 qec_random_mix_d5 \
-  qec_random_ops_d5 qec_random_clear_d5 qec_throughput_d5 qec_latency_d5
+COV_SLOW := qec_random_mix_d5 qec_random_ops_d5 qec_random_clear_d5 qec_throughput_d5 \
+  qec_latency_d5 top_abort_sweep_rb2 top_rb2_abort_random top_rb2_fast_4096
 COV_LEAD_BENCHES := tb tb_qec_d5 tb_qec_d3
 COV_LEAD_TESTS = $(foreach b,$(COV_LEAD_BENCHES),$(call cov_tests_of,$(b)))
 COV_ORDER = $(filter $(COV_SLOW),$(COV_TESTS)) $(filter-out $(COV_SLOW),$(COV_LEAD_TESTS)) \
