@@ -74,8 +74,8 @@ top_rb1_decay_ARGS += +RECORD_DUMP=$(BUILD)/test/top_rb1_decay.records +WATCHDOG
 # optimization, make vl-run-NAME runs one test of this testbench in it, make vl-compare-NAME
 # runs the test in both simulators and fails when the verdicts differ, and make vl-test does
 # that for every test of this testbench and of the decoder block's top-level testbench in the
-# make test list. The design starts from a
-# random state in both, and Verilator also randomizes the testbench's own 4-state variables.
+# make test list. The design starts from a random state in both, and Verilator also
+# randomizes the testbench's own 4-state variables.
 VL_DIR := $(BUILD)/verilator
 VL_BIN := $(VL_DIR)/Vtb
 VL_JOBS ?= 4
