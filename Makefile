@@ -58,9 +58,14 @@ run-%:
 
 JOBS ?= $(shell nproc)
 
+# the longest runs start first, so that they do not set the end of the run
+TESTS_FIRST := top_irb2_cz top_rb2_decay top_irb1_extra top_rb1_decay qec_dec_d7 qec_dec_d5 \
+  top_rb2_ilv_one_sided top_rb2_random
+TESTS_ORDER = $(filter $(TESTS_FIRST),$(TESTS)) $(filter-out $(TESTS_FIRST),$(TESTS))
+
 test:
 	@mkdir -p $(BUILD)/test
-	@$(MAKE) -s -k --no-print-directory -j$(JOBS) $(addprefix run-,$(TESTS)) || true
+	@$(MAKE) -s -k --no-print-directory -j$(JOBS) $(addprefix run-,$(TESTS_ORDER)) || true
 	@pass=0; fail=0; known=0; \
 	for t in $(TESTS); do \
 	  if [ "$$(cat $(BUILD)/test/$$t.result 2>/dev/null)" = pass ]; then pass=$$((pass+1)); \
