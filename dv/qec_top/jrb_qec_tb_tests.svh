@@ -697,6 +697,7 @@ task automatic run_test(input string name);
     "qec_window_worst": test_window_worst();
     "qec_throughput": test_throughput();
     "qec_latency": test_latency();
+    "qec_latency_chain": test_latency_chain();
     "qec_d7_memory": test_d7_memory();
     "qec_regs": test_regs();
     "qec_random_mix": test_random_mix();

@@ -277,6 +277,208 @@ task automatic latency_directed(ref qec_shot shots[$]);
         rows_after, 2 * D + 1));
 endtask
 
+// WINDOW CHAINS AHEAD OF THE FINAL BEAT
+// time of a window of the given rows from its choice to the push of its last committed row
+function automatic int window_time(input int rows, input int committed);
+  return 7 + committed + (D - 1) * (3 * rows * S / 2 + 3);
+endfunction
+
+// After a deferred mark: the rest of the normal window, the last window of D rows and one window
+// for each one-round stream. With 3D or more streams, the ring of W + C layers has room for the
+// last stream only once stream A has committed every row, so only one-round windows are left.
+function automatic int chain_bound_deferred(input int streams);
+  int tail;
+  tail = streams * (1 + window_time(1, 1)) + NDATA + 5;
+  if (streams >= 3 * D) return tail;
+  return 1 + window_time(2 * D, D) + 1 + window_time(D, D) + tail;
+endfunction
+
+// FIRST gap cycles after the beat that chose the normal window: the rest of that window, if
+// any, then the last window of D rows and the new stream's own window.
+function automatic int chain_bound_first(input int gap);
+  int start;
+  start = 3 + window_time(2 * D, D) - gap;
+  if (start < 2) start = 2;
+  return start + window_time(D, D) + 1 + window_time(1, 1) + NDATA + 5;
+endfunction
+
+// X events of stream A's W layers, then those of each one-round stream
+function automatic void chain_layers(ref beat_bits_t layers[$]);
+  deepest_layers(layers);
+  while (layers.size() > 2 * D + 1) void'(layers.pop_back());
+  foreach (layers[k]) layers[k] &= (beat_bits_t'(1) << S) - 1;
+endfunction
+
+function automatic int rows_after(input int t, input longint after);
+  int count;
+  count = 0;
+  foreach (row_cycle[i]) if (row_type[i] == t && row_cycle[i] > after) count++;
+  return count;
+endfunction
+
+// The last stream F is planned as one X memory from stream A's first round, so that its resets
+// pass the frame pointer at once and leave the op queue to its measures. The rows of stream A
+// and of the other one-round streams then fall inside that shot, so it is loose: a syndrome they
+// leave counts as a logical failure and not as a fault.
+task automatic chain_plan(input int rounds, input beat_bits_t f_events, output qec_shot shot);
+  /*verilator no_inline_task*/
+  qec_pattern pattern;
+  beat_bits_t layers[$];
+  logic [OP_W-1:0] start_ops[$];
+  logic [OP_W-1:0] final_ops[$];
+  chain_layers(layers);
+  void'(layers.pop_back());
+  pattern = new(rounds);
+  put_layers(pattern, TYPE_X, 0, layers);
+  pattern.ez[rounds] = z_errors_for(f_events);
+  check(plant.syndrome(TYPE_X, pattern.ez[rounds]) == f_events,
+        "no Z error found for the syndrome of the last stream");
+  if (config_shadow != 32'h2) reg_write(REG_CONFIG, 32'h2);
+  reg_write(REG_CTRL, 32'h2);
+  shot = plant.plan_shot(MEM_X, rounds, 0, planned_round, 0, pattern, 1);
+  plant.shot_ops(shot, start_ops, final_ops);
+  foreach (start_ops[i]) send_op(start_ops[i], shot.id);
+  foreach (final_ops[i]) send_op(final_ops[i], shot.id);
+  while (!plant.finals_ready(shot)) @(posedge clk);
+endtask
+
+task automatic chain_last_beat(input qec_shot shot, input longint not_before);
+  /*verilator no_inline_task*/
+  beat_bits_t data;
+  bit [4:0] user;
+  plant.perfect_beat(shot, data, user);
+  perfect_wait.push_back(shot);
+  send_beat(data, user | (1 << SYN_FIRST), not_before);
+endtask
+
+task automatic chain_windows(input int x_windows, input string what);
+  /*verilator no_inline_task*/
+  logic [31:0] x_count, z_count, x_max;
+  reg_read(type_reg(TYPE_X, TREG_WINDOWS), x_count);
+  reg_read(type_reg(TYPE_Z, TREG_WINDOWS), z_count);
+  reg_read(type_reg(TYPE_X, TREG_WINDOW_MAX), x_max);
+  figure({"WINDOWS_X, ", what}, x_count, "windows");
+  figure({"WINDOW_MAX_X, ", what}, x_max, "cycles");
+  check(x_count == x_windows, $sformatf("%s: WINDOWS_X %0d, expected %0d", what, x_count,
+                                        x_windows));
+  check(z_count == 1, $sformatf("%s: WINDOWS_Z %0d, expected the one last window", what,
+                                z_count));
+endtask
+
+// Stream A of W rounds with the deepest X layers, closed by a FINAL beat without the X type,
+// then one-round X streams, every beat as soon as the syndrome TREADY allows.
+task automatic chain_deferred(input int streams, ref qec_shot shots[$]);
+  /*verilator no_inline_task*/
+  qec_shot shot;
+  beat_bits_t layers[$];
+  beat_bits_t z_mask;
+  longint normal_cycle, close_cycle;
+  int after_close, after_final;
+  chain_layers(layers);
+  z_mask = ((beat_bits_t'(1) << S) - 1) << S;
+  syn_stall_cycles = 0;
+  chain_plan(2 * D + streams, layers[2*D], shot);
+
+  // stream A, its Z-only FINAL beat, the one-round streams and F
+  for (int k = 0; k < 2 * D; k++) send_beat(shot.beat[k], shot.user[k]);
+  send_beat(shot.beat[2*D-1] & z_mask, (1 << SYN_FINAL) | (1 << SYN_Z_VALID));
+  for (int j = 1; j < streams; j++)
+    send_beat(layers[2*D], (1 << SYN_FIRST) | (1 << SYN_FINAL) | (1 << SYN_X_VALID));
+  chain_last_beat(shot, 0);
+  drain();
+  shots.push_back(shot);
+  normal_cycle = syn_taken[syn_taken.size()-streams-2];
+  close_cycle = syn_taken[syn_taken.size()-streams-1];
+  check(syn_taken[syn_taken.size()-1] == shot.perfect_cycle,
+        "the last stream's beat was not the last one taken");
+
+  // the chain ran after both beats
+  figure("deferred mark: cycles from the normal window's W-th beat to the last stream's beat",
+         shot.perfect_cycle - normal_cycle, "cycles");
+  figure("deferred mark: cycles the syndrome stream stalled", syn_stall_cycles, "cycles");
+  after_close = rows_after(TYPE_X, close_cycle);
+  after_final = rows_after(TYPE_X, shot.perfect_cycle);
+  figure("deferred mark: X rows applied after stream A's FINAL beat", after_close, "rows");
+  figure("deferred mark: X rows applied after the last stream's beat", after_final, "rows");
+  check(after_close == 2 * D + streams, $sformatf(
+        "%0d X rows after stream A's FINAL beat, expected its %0d rows and one for each of %0d streams",
+        after_close, 2 * D, streams));
+  if (streams <= D) begin
+    check(syn_stall_cycles == 0, "the syndrome stream stalled with room for every layer");
+    check(after_final == 2 * D + streams, $sformatf(
+          "%0d X rows after the last stream's beat, expected %0d from the whole chain",
+          after_final, 2 * D + streams));
+  end else begin
+    check(syn_stall_cycles > 0, "the one-round streams did not fill the ring");
+    check(after_final >= 2, $sformatf(
+          "%0d X rows after the last stream's beat, expected a chain of one-round windows",
+          after_final));
+  end
+  chain_windows(2 + streams, "deferred mark chain");
+endtask
+
+// The W-th beat of stream A chooses its normal window, and gap cycles later a beat with FIRST,
+// FINAL and PERFECT opens and closes a one-round X stream.
+task automatic chain_first(input int gap, ref qec_shot shots[$]);
+  /*verilator no_inline_task*/
+  qec_shot shot;
+  beat_bits_t layers[$];
+  int unsigned r0;
+  longint normal_cycle;
+  logic [31:0] first_count, err_bits;
+  int after_first;
+  chain_layers(layers);
+  next_beat_time = 0;
+  chain_plan(2 * D, layers[2*D], shot);
+  r0 = shot.r0;
+
+  for (int k = 0; k < 2 * D; k++) send_beat(shot.beat[k], shot.user[k], beat_time(333));
+  while (round_next < r0 + 2 * D) @(posedge clk);
+  normal_cycle = syn_taken[syn_taken.size()-1];
+  chain_last_beat(shot, normal_cycle + gap);
+  drain();
+  shots.push_back(shot);
+
+  figure("FIRST in an open stream: cycles from the normal window's W-th beat to FIRST",
+         shot.perfect_cycle - normal_cycle, "cycles");
+  check(shot.perfect_cycle - normal_cycle == gap, "the FIRST beat was not taken on time");
+  after_first = rows_after(TYPE_X, shot.perfect_cycle);
+  figure("FIRST in an open stream: X rows applied after the FIRST beat", after_first, "rows");
+  check(after_first >= D + 1 && after_first <= 2 * D + 1, $sformatf(
+        "%0d X rows after the FIRST beat, expected stream A's last window of %0d rows and one",
+        after_first, D));
+  chain_windows(3, "FIRST in an open stream");
+
+  // counted as ERR_FIRST
+  reg_read(REG_ERR_COUNT + AXIL_AW'(4 * ERR_FIRST), first_count);
+  reg_read(REG_ERR, err_bits);
+  check(first_count == 1, $sformatf("ERR_COUNT[ERR_FIRST] %0d, expected 1", first_count));
+  check(err_bits[ERR_FIRST], "ERR.FIRST not set");
+endtask
+
+task automatic test_latency_chain();
+  /*verilator no_inline_task*/
+  qec_shot deferred[$], first[$];
+  int streams;
+  streams = D == 5 ? 5 : 9;
+  chain_deferred(streams, deferred);
+  chain_first(333, first);
+  end_checks();
+  figure("latency bound of the specification after a deferred mark", chain_bound_deferred(streams),
+         "cycles");
+  figure("latency bound of the specification with FIRST in an open stream",
+         chain_bound_first(333), "cycles");
+  if (D == 5) begin
+    latency_figure("last stream's beat to last corrected outcome, chain after a deferred mark",
+                   deferred, 1665);
+    latency_figure("FIRST beat to last corrected outcome, FIRST in an open stream", first, 1665);
+  end
+  latency_figure("chain after a deferred mark, within the specification's bound", deferred,
+                 chain_bound_deferred(streams));
+  latency_figure("FIRST in an open stream, within the specification's bound", first,
+                 chain_bound_first(333));
+endtask
+
 // D = 7 at p = 1%, one round every 333 cycles
 task automatic test_d7_memory();
   /*verilator no_inline_task*/

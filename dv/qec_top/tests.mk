@@ -53,6 +53,12 @@ $(foreach t,$(QEC_PLAN_TESTS),$(eval $(call qec_test,$(t)_d3,3,$(t),)))
 $(foreach t,$(QEC_PLAN_TESTS),$(eval $(call qec_test,$(t)_d5,5,$(t),)))
 QEC_TOP_ALL += $(addsuffix _d3,$(QEC_PLAN_TESTS)) $(addsuffix _d5,$(QEC_PLAN_TESTS))
 
+# latency after chains of windows
+QEC_CHAIN_TESTS := qec_latency_chain
+$(foreach t,$(QEC_CHAIN_TESTS),$(eval $(call qec_test,$(t)_d3,3,$(t),)))
+$(foreach t,$(QEC_CHAIN_TESTS),$(eval $(call qec_test,$(t)_d5,5,$(t),)))
+QEC_TOP_ALL += $(addsuffix _d3,$(QEC_CHAIN_TESTS)) $(addsuffix _d5,$(QEC_CHAIN_TESTS))
+
 # TESTBENCH UNDER VERILATOR
 # make qec-verilator builds this testbench at each distance for make vl-test, which runs every
 # test above in both simulators.
