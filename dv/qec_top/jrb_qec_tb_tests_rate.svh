@@ -98,24 +98,29 @@ task automatic test_latency();
   rate_run(1, worst);
   drain();
   latency_directed(directed);
+  chain_deferred(5);
+  chain_first(333);
   end_checks();
   latency_figure("FINAL beat to last corrected outcome, random inputs", random_shots, 1665);
   latency_figure("FINAL beat to last corrected outcome, worst-case inputs", worst, 1665);
   figure("latency bound of the specification for any beat timing", latency_bound(), "cycles");
   latency_figure("FINAL beat to last corrected outcome, deepest pattern at the FINAL beat",
                  directed, 1665);
+  figure("latency bound of the specification for the deepest pattern", chain_bound(1, 1, 2 * D + 1),
+         "cycles");
   latency_figure("FINAL beat to last corrected outcome, deepest pattern, within the specification's bound",
-                 directed, latency_bound());
+                 directed, chain_bound(1, 1, 2 * D + 1));
 endtask
 
 // DIRECTED LATENCY CASE
-// The specification's latency bound for any beat timing: the front end, the rest of a normal
-// window, two last windows of W rows in all, and the frame and pairing of the D*D measures.
+// The specification's latency bound for any beat timing: the longest chain of k = 0, 1 or 2
+// normal windows over the W + C + 1 layers that the ring and the front end can hold.
 function automatic int latency_bound();
-  int n;
-  n = 2 * D * S;
-  return 1 + (7 + D + (D - 1) * (3 * n / 2 + 3)) + 2 + 2 * (7 + 3 * (D - 1)) +
-      2 * D * (1 + 3 * (D - 1) * S / 2) + D * D + 5;
+  int bound;
+  bound = chain_bound(0, 3 * D + 1, 3 * D + 1);
+  if (chain_bound(1, D + 2, 3 * D + 1) > bound) bound = chain_bound(1, D + 2, 3 * D + 1);
+  if (chain_bound(2, 2, 3 * D + 1) > bound) bound = chain_bound(2, 2, 3 * D + 1);
+  return bound;
 endfunction
 
 // Lays the defects of consecutive layers of type t on the beats from first_beat on: the outcomes
@@ -283,14 +288,22 @@ function automatic int window_time(input int rows, input int committed);
   return 7 + committed + (D - 1) * (3 * rows * S / 2 + 3);
 endfunction
 
+// The specification's bound of a chain of k normal windows and m last windows that commits the
+// given layers, with the frame and the pairing of the D*D measures.
+function automatic int chain_bound(input int k, input int m, input int layers);
+  int a, b;
+  a = 3 * D + 4;
+  b = 3 * (D - 1) * S / 2;
+  return (k + m) * (1 + a) + b * (layers + k * D) + layers + NDATA + 5;
+endfunction
+
 // After a deferred mark: the rest of the normal window, the last window of D rows and one window
-// for each one-round stream. With 3D or more streams, the ring of W + C layers has room for the
-// last stream only once stream A has committed every row, so only one-round windows are left.
+// for each one-round stream. With more streams than the ring holds, stream A's last window can
+// still push its last row when the last stream is accepted, so the chain is the specification's
+// k = 0 chain of W + C + 1 one-layer windows.
 function automatic int chain_bound_deferred(input int streams);
-  int tail;
-  tail = streams * (1 + window_time(1, 1)) + NDATA + 5;
-  if (streams >= 3 * D) return tail;
-  return 1 + window_time(2 * D, D) + 1 + window_time(D, D) + tail;
+  if (streams > D + 1) return chain_bound(0, 3 * D + 1, 3 * D + 1);
+  return chain_bound(1, 1 + streams, 2 * D + streams);
 endfunction
 
 // FIRST gap cycles after the beat that chose the normal window: the rest of that window, if
@@ -302,13 +315,6 @@ function automatic int chain_bound_first(input int gap);
   return start + window_time(D, D) + 1 + window_time(1, 1) + NDATA + 5;
 endfunction
 
-// X events of stream A's W layers, then those of each one-round stream
-function automatic void chain_layers(ref beat_bits_t layers[$]);
-  deepest_layers(layers);
-  while (layers.size() > 2 * D + 1) void'(layers.pop_back());
-  foreach (layers[k]) layers[k] &= (beat_bits_t'(1) << S) - 1;
-endfunction
-
 function automatic int rows_after(input int t, input longint after);
   int count;
   count = 0;
@@ -316,39 +322,61 @@ function automatic int rows_after(input int t, input longint after);
   return count;
 endfunction
 
-// The last stream F is planned as one X memory from stream A's first round, so that its resets
-// pass the frame pointer at once and leave the op queue to its measures. The rows of stream A
-// and of the other one-round streams then fall inside that shot, so it is loose: a syndrome they
-// leave counts as a logical failure and not as a fault.
-task automatic chain_plan(input int rounds, input beat_bits_t f_events, output qec_shot shot);
+// Data qubits reset, CONFIG for an X memory, counters zeroed, then the D*D MX ops stamped
+// rounds + 1 after the next beat with their raw outcomes accepted. The resets make the MX
+// outcomes random, so zero outcomes can be chosen.
+task automatic chain_setup(input int rounds, output int first_meas);
   /*verilator no_inline_task*/
-  qec_pattern pattern;
-  beat_bits_t layers[$];
-  logic [OP_W-1:0] start_ops[$];
-  logic [OP_W-1:0] final_ops[$];
-  chain_layers(layers);
-  void'(layers.pop_back());
-  pattern = new(rounds);
-  put_layers(pattern, TYPE_X, 0, layers);
-  pattern.ez[rounds] = z_errors_for(f_events);
-  check(plant.syndrome(TYPE_X, pattern.ez[rounds]) == f_events,
-        "no Z error found for the syndrome of the last stream");
   if (config_shadow != 32'h2) reg_write(REG_CONFIG, 32'h2);
+  for (int q = 0; q < NDATA; q++) send_op(make_op(OPC_RESET, q, 0, planned_round));
+  drain();
   reg_write(REG_CTRL, 32'h2);
-  shot = plant.plan_shot(MEM_X, rounds, 0, planned_round, 0, pattern, 1);
-  plant.shot_ops(shot, start_ops, final_ops);
-  foreach (start_ops[i]) send_op(start_ops[i], shot.id);
-  foreach (final_ops[i]) send_op(final_ops[i], shot.id);
-  while (!plant.finals_ready(shot)) @(posedge clk);
+  first_meas = plant.meas.size();
+  for (int q = 0; q < NDATA; q++) begin
+    plant.forced_raw.push_back(0);
+    send_op(make_op(OPC_MX, q, 0, planned_round + rounds + 1));
+  end
+  for (int i = 0; i < NDATA; i++) begin
+    while (plant.meas.size() <= first_meas + i || !plant.meas[first_meas+i].raw_accepted)
+      @(posedge clk);
+  end
 endtask
 
-task automatic chain_last_beat(input qec_shot shot, input longint not_before);
+// stream A: the deepest X layers as outcomes, Z outcomes zero
+task automatic chain_stream(input int period);
   /*verilator no_inline_task*/
-  beat_bits_t data;
-  bit [4:0] user;
-  plant.perfect_beat(shot, data, user);
-  perfect_wait.push_back(shot);
-  send_beat(data, user | (1 << SYN_FIRST), not_before);
+  beat_bits_t layers[$];
+  beat_bits_t level;
+  deepest_layers(layers);
+  level = '0;
+  for (int k = 0; k < 2 * D; k++) begin
+    level ^= layers[k] & ((beat_bits_t'(1) << S) - 1);
+    send_beat(level, (1 << SYN_X_VALID) | (1 << SYN_Z_VALID) | ((k == 0) << SYN_FIRST),
+              beat_time(period));
+  end
+endtask
+
+// last corrected outcome of the chain's measures, less the cycle of the last beat taken
+task automatic chain_latency(input int first_meas, input string what, input int bound,
+                             output longint beat_cycle);
+  /*verilator no_inline_task*/
+  longint last_out;
+  beat_cycle = syn_taken[syn_taken.size()-1];
+  last_out = -1;
+  for (int i = 0; i < NDATA; i++) begin
+    qec_meas m;
+    m = plant.meas[first_meas+i];
+    check(m.has_outcome, $sformatf("%s: measure %0d has no corrected outcome", what, m.index));
+    if (m.outcome_cycle > last_out) last_out = m.outcome_cycle;
+  end
+  figure({what, ": last beat to last corrected outcome"}, last_out - beat_cycle, "cycles");
+  figure({what, ": latency bound of the specification"}, bound, "cycles");
+  if (D == 5)
+    check(last_out - beat_cycle <= 1665, $sformatf("%s: latency %0d over the target of 1,665",
+                                                   what, last_out - beat_cycle));
+  check(last_out - beat_cycle <= bound, $sformatf(
+        "%s: latency %0d over the specification's bound %0d", what, last_out - beat_cycle,
+        bound));
 endtask
 
 task automatic chain_windows(input int x_windows, input string what);
@@ -357,97 +385,89 @@ task automatic chain_windows(input int x_windows, input string what);
   reg_read(type_reg(TYPE_X, TREG_WINDOWS), x_count);
   reg_read(type_reg(TYPE_Z, TREG_WINDOWS), z_count);
   reg_read(type_reg(TYPE_X, TREG_WINDOW_MAX), x_max);
-  figure({"WINDOWS_X, ", what}, x_count, "windows");
-  figure({"WINDOW_MAX_X, ", what}, x_max, "cycles");
+  figure({what, ": WINDOWS_X"}, x_count, "windows");
+  figure({what, ": WINDOW_MAX_X"}, x_max, "cycles");
   check(x_count == x_windows, $sformatf("%s: WINDOWS_X %0d, expected %0d", what, x_count,
                                         x_windows));
   check(z_count == 1, $sformatf("%s: WINDOWS_Z %0d, expected the one last window", what,
                                 z_count));
 endtask
 
-// Stream A of W rounds with the deepest X layers, closed by a FINAL beat without the X type,
-// then one-round X streams, every beat as soon as the syndrome TREADY allows.
-task automatic chain_deferred(input int streams, ref qec_shot shots[$]);
+// Stream A of W rounds closed by a FINAL beat without the X type, then one-round X streams,
+// every beat as soon as the syndrome TREADY allows.
+task automatic chain_deferred(input int streams);
   /*verilator no_inline_task*/
-  qec_shot shot;
-  beat_bits_t layers[$];
-  beat_bits_t z_mask;
-  longint normal_cycle, close_cycle;
+  int first_meas;
+  longint normal_cycle, close_cycle, beat_cycle;
   int after_close, after_final;
-  chain_layers(layers);
-  z_mask = ((beat_bits_t'(1) << S) - 1) << S;
+  string what;
+  what = $sformatf("chain after a deferred mark, %0d one-round streams", streams);
+  chain_setup(2 * D + streams, first_meas);
   syn_stall_cycles = 0;
-  chain_plan(2 * D + streams, layers[2*D], shot);
-
-  // stream A, its Z-only FINAL beat, the one-round streams and F
-  for (int k = 0; k < 2 * D; k++) send_beat(shot.beat[k], shot.user[k]);
-  send_beat(shot.beat[2*D-1] & z_mask, (1 << SYN_FINAL) | (1 << SYN_Z_VALID));
-  for (int j = 1; j < streams; j++)
-    send_beat(layers[2*D], (1 << SYN_FIRST) | (1 << SYN_FINAL) | (1 << SYN_X_VALID));
-  chain_last_beat(shot, 0);
+  next_beat_time = 0;
+  chain_stream(0);
+  send_beat('0, (1 << SYN_FINAL) | (1 << SYN_Z_VALID));
+  for (int j = 0; j < streams; j++)
+    send_beat('0, (1 << SYN_FIRST) | (1 << SYN_FINAL) | (1 << SYN_PERFECT) | (1 << SYN_X_VALID));
   drain();
-  shots.push_back(shot);
+  chain_latency(first_meas, what, chain_bound_deferred(streams), beat_cycle);
   normal_cycle = syn_taken[syn_taken.size()-streams-2];
   close_cycle = syn_taken[syn_taken.size()-streams-1];
-  check(syn_taken[syn_taken.size()-1] == shot.perfect_cycle,
-        "the last stream's beat was not the last one taken");
 
   // the chain ran after both beats
-  figure("deferred mark: cycles from the normal window's W-th beat to the last stream's beat",
-         shot.perfect_cycle - normal_cycle, "cycles");
-  figure("deferred mark: cycles the syndrome stream stalled", syn_stall_cycles, "cycles");
+  figure({what, ": cycles from the normal window's W-th beat to the last beat"},
+         beat_cycle - normal_cycle, "cycles");
+  figure({what, ": cycles the syndrome stream stalled"}, syn_stall_cycles, "cycles");
   after_close = rows_after(TYPE_X, close_cycle);
-  after_final = rows_after(TYPE_X, shot.perfect_cycle);
-  figure("deferred mark: X rows applied after stream A's FINAL beat", after_close, "rows");
-  figure("deferred mark: X rows applied after the last stream's beat", after_final, "rows");
+  after_final = rows_after(TYPE_X, beat_cycle);
+  figure({what, ": X rows applied after stream A's FINAL beat"}, after_close, "rows");
+  figure({what, ": X rows applied after the last beat"}, after_final, "rows");
   check(after_close == 2 * D + streams, $sformatf(
-        "%0d X rows after stream A's FINAL beat, expected its %0d rows and one for each of %0d streams",
+        "%0d X rows after stream A's FINAL beat, expected its %0d rows and %0d more",
         after_close, 2 * D, streams));
-  if (streams <= D) begin
+  if (streams <= D + 1) begin
     check(syn_stall_cycles == 0, "the syndrome stream stalled with room for every layer");
     check(after_final == 2 * D + streams, $sformatf(
-          "%0d X rows after the last stream's beat, expected %0d from the whole chain",
-          after_final, 2 * D + streams));
+          "%0d X rows after the last beat, expected %0d from the whole chain", after_final,
+          2 * D + streams));
   end else begin
     check(syn_stall_cycles > 0, "the one-round streams did not fill the ring");
-    check(after_final >= 2, $sformatf(
-          "%0d X rows after the last stream's beat, expected a chain of one-round windows",
-          after_final));
+    check(after_final >= streams, $sformatf(
+          "%0d X rows after the last beat, expected at least the %0d one-round windows",
+          after_final, streams));
   end
-  chain_windows(2 + streams, "deferred mark chain");
+  chain_windows(2 + streams, what);
 endtask
 
 // The W-th beat of stream A chooses its normal window, and gap cycles later a beat with FIRST,
-// FINAL and PERFECT opens and closes a one-round X stream.
-task automatic chain_first(input int gap, ref qec_shot shots[$]);
+// FINAL and PERFECT closes A and is a one-round X stream of its own.
+task automatic chain_first(input int gap);
   /*verilator no_inline_task*/
-  qec_shot shot;
-  beat_bits_t layers[$];
-  int unsigned r0;
-  longint normal_cycle;
+  int first_meas;
+  longint normal_cycle, beat_cycle;
   logic [31:0] first_count, err_bits;
   int after_first;
-  chain_layers(layers);
+  string what;
+  what = "FIRST in an open stream at the stated rate";
+  chain_setup(2 * D, first_meas);
   next_beat_time = 0;
-  chain_plan(2 * D, layers[2*D], shot);
-  r0 = shot.r0;
-
-  for (int k = 0; k < 2 * D; k++) send_beat(shot.beat[k], shot.user[k], beat_time(333));
-  while (round_next < r0 + 2 * D) @(posedge clk);
+  chain_stream(333);
+  while (u_syn.queue.size() > 0 || s_axis_syn_tvalid) @(posedge clk);
   normal_cycle = syn_taken[syn_taken.size()-1];
-  chain_last_beat(shot, normal_cycle + gap);
+  send_beat('0, (1 << SYN_FIRST) | (1 << SYN_FINAL) | (1 << SYN_PERFECT) | (1 << SYN_X_VALID),
+            normal_cycle + gap);
   drain();
-  shots.push_back(shot);
+  chain_latency(first_meas, what, chain_bound_first(gap), beat_cycle);
 
-  figure("FIRST in an open stream: cycles from the normal window's W-th beat to FIRST",
-         shot.perfect_cycle - normal_cycle, "cycles");
-  check(shot.perfect_cycle - normal_cycle == gap, "the FIRST beat was not taken on time");
-  after_first = rows_after(TYPE_X, shot.perfect_cycle);
-  figure("FIRST in an open stream: X rows applied after the FIRST beat", after_first, "rows");
+  figure({what, ": cycles from the normal window's W-th beat to FIRST"},
+         beat_cycle - normal_cycle, "cycles");
+  check(beat_cycle - normal_cycle == gap, "the FIRST beat was not taken on time");
+  after_first = rows_after(TYPE_X, beat_cycle);
+  figure({what, ": X rows applied after the FIRST beat"}, after_first, "rows");
   check(after_first >= D + 1 && after_first <= 2 * D + 1, $sformatf(
         "%0d X rows after the FIRST beat, expected stream A's last window of %0d rows and one",
         after_first, D));
-  chain_windows(3, "FIRST in an open stream");
+  chain_windows(3, what);
 
   // counted as ERR_FIRST
   reg_read(REG_ERR_COUNT + AXIL_AW'(4 * ERR_FIRST), first_count);
@@ -458,25 +478,9 @@ endtask
 
 task automatic test_latency_chain();
   /*verilator no_inline_task*/
-  qec_shot deferred[$], first[$];
-  int streams;
-  streams = D == 5 ? 5 : 9;
-  chain_deferred(streams, deferred);
-  chain_first(333, first);
+  chain_deferred(D == 5 ? 5 : 9);
+  chain_first(333);
   end_checks();
-  figure("latency bound of the specification after a deferred mark", chain_bound_deferred(streams),
-         "cycles");
-  figure("latency bound of the specification with FIRST in an open stream",
-         chain_bound_first(333), "cycles");
-  if (D == 5) begin
-    latency_figure("last stream's beat to last corrected outcome, chain after a deferred mark",
-                   deferred, 1665);
-    latency_figure("FIRST beat to last corrected outcome, FIRST in an open stream", first, 1665);
-  end
-  latency_figure("chain after a deferred mark, within the specification's bound", deferred,
-                 chain_bound_deferred(streams));
-  latency_figure("FIRST in an open stream, within the specification's bound", first,
-                 chain_bound_first(333));
 endtask
 
 // D = 7 at p = 1%, one round every 333 cycles
