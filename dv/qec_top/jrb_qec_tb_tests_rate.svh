@@ -342,15 +342,16 @@ task automatic chain_setup(input int rounds, output int first_meas);
   end
 endtask
 
-// stream A: the deepest X layers as outcomes, Z outcomes zero
-task automatic chain_stream(input int period);
+// stream A: the deepest X layers as outcomes, from the first again past the eleventh, and Z
+// outcomes zero
+task automatic chain_stream(input int rounds, input int period);
   /*verilator no_inline_task*/
   beat_bits_t layers[$];
   beat_bits_t level;
   deepest_layers(layers);
   level = '0;
-  for (int k = 0; k < 2 * D; k++) begin
-    level ^= layers[k] & ((beat_bits_t'(1) << S) - 1);
+  for (int k = 0; k < rounds; k++) begin
+    level ^= layers[k%layers.size()] & ((beat_bits_t'(1) << S) - 1);
     send_beat(level, (1 << SYN_X_VALID) | (1 << SYN_Z_VALID) | ((k == 0) << SYN_FIRST),
               beat_time(period));
   end
@@ -379,7 +380,7 @@ task automatic chain_latency(input int first_meas, input string what, input int 
         bound));
 endtask
 
-task automatic chain_windows(input int x_windows, input string what);
+task automatic chain_windows(input int x_windows, input int z_windows, input string what);
   /*verilator no_inline_task*/
   logic [31:0] x_count, z_count, x_max;
   reg_read(type_reg(TYPE_X, TREG_WINDOWS), x_count);
@@ -389,8 +390,8 @@ task automatic chain_windows(input int x_windows, input string what);
   figure({what, ": WINDOW_MAX_X"}, x_max, "cycles");
   check(x_count == x_windows, $sformatf("%s: WINDOWS_X %0d, expected %0d", what, x_count,
                                         x_windows));
-  check(z_count == 1, $sformatf("%s: WINDOWS_Z %0d, expected the one last window", what,
-                                z_count));
+  check(z_count == z_windows, $sformatf("%s: WINDOWS_Z %0d, expected %0d", what, z_count,
+                                        z_windows));
 endtask
 
 // Stream A of W rounds closed by a FINAL beat without the X type, then one-round X streams,
@@ -405,7 +406,7 @@ task automatic chain_deferred(input int streams);
   chain_setup(2 * D + streams, first_meas);
   syn_stall_cycles = 0;
   next_beat_time = 0;
-  chain_stream(0);
+  chain_stream(2 * D, 0);
   send_beat('0, (1 << SYN_FINAL) | (1 << SYN_Z_VALID));
   for (int j = 0; j < streams; j++)
     send_beat('0, (1 << SYN_FIRST) | (1 << SYN_FINAL) | (1 << SYN_PERFECT) | (1 << SYN_X_VALID));
@@ -436,7 +437,7 @@ task automatic chain_deferred(input int streams);
           "%0d X rows after the last beat, expected at least the %0d one-round windows",
           after_final, streams));
   end
-  chain_windows(2 + streams, what);
+  chain_windows(2 + streams, 1, what);
 endtask
 
 // The W-th beat of stream A chooses its normal window, and gap cycles later a beat with FIRST,
@@ -451,7 +452,7 @@ task automatic chain_first(input int gap);
   what = "FIRST in an open stream at the stated rate";
   chain_setup(2 * D, first_meas);
   next_beat_time = 0;
-  chain_stream(333);
+  chain_stream(2 * D, 333);
   while (u_syn.queue.size() > 0 || s_axis_syn_tvalid) @(posedge clk);
   normal_cycle = syn_taken[syn_taken.size()-1];
   send_beat('0, (1 << SYN_FIRST) | (1 << SYN_FINAL) | (1 << SYN_PERFECT) | (1 << SYN_X_VALID),
@@ -467,7 +468,7 @@ task automatic chain_first(input int gap);
   check(after_first >= D + 1 && after_first <= 2 * D + 1, $sformatf(
         "%0d X rows after the FIRST beat, expected stream A's last window of %0d rows and one",
         after_first, D));
-  chain_windows(3, what);
+  chain_windows(3, 1, what);
 
   // counted as ERR_FIRST
   reg_read(REG_ERR_COUNT + AXIL_AW'(4 * ERR_FIRST), first_count);
@@ -476,10 +477,40 @@ task automatic chain_first(input int gap);
   check(err_bits[ERR_FIRST], "ERR.FIRST not set");
 endtask
 
+// A stream of W + C rounds a cycle apart, closed by a beat with FIRST, FINAL and PERFECT that
+// is a one-round X stream: the specification's k = 2 chain of two normal windows, a last window
+// of C rows and a one-row window.
+task automatic chain_ring();
+  /*verilator no_inline_task*/
+  int first_meas;
+  longint beat_cycle;
+  int after_first;
+  string what;
+  what = "two normal windows and FIRST a cycle apart";
+  chain_setup(3 * D, first_meas);
+  syn_stall_cycles = 0;
+  next_beat_time = 0;
+  chain_stream(3 * D, 0);
+  send_beat('0, (1 << SYN_FIRST) | (1 << SYN_FINAL) | (1 << SYN_PERFECT) | (1 << SYN_X_VALID));
+  drain();
+  chain_latency(first_meas, what, chain_bound(2, 2, 3 * D + 1), beat_cycle);
+
+  figure({what, ": cycles from stream A's first beat to FIRST"},
+         beat_cycle - syn_taken[syn_taken.size()-3*D-1], "cycles");
+  check(syn_stall_cycles == 0, "the syndrome stream stalled before the ring was full");
+  after_first = rows_after(TYPE_X, beat_cycle);
+  figure({what, ": X rows applied after the FIRST beat"}, after_first, "rows");
+  check(after_first == 3 * D + 1, $sformatf(
+        "%0d X rows after the FIRST beat, expected %0d from the whole chain", after_first,
+        3 * D + 1));
+  chain_windows(4, 2, what);
+endtask
+
 task automatic test_latency_chain();
   /*verilator no_inline_task*/
   chain_deferred(D == 5 ? 5 : 9);
   chain_first(333);
+  chain_ring();
   end_checks();
 endtask
 
