@@ -98,24 +98,29 @@ task automatic test_latency();
   rate_run(1, worst);
   drain();
   latency_directed(directed);
+  chain_deferred(5);
+  chain_first(333);
   end_checks();
   latency_figure("FINAL beat to last corrected outcome, random inputs", random_shots, 1665);
   latency_figure("FINAL beat to last corrected outcome, worst-case inputs", worst, 1665);
   figure("latency bound of the specification for any beat timing", latency_bound(), "cycles");
   latency_figure("FINAL beat to last corrected outcome, deepest pattern at the FINAL beat",
                  directed, 1665);
+  figure("latency bound of the specification for the deepest pattern", chain_bound(1, 1, 2 * D + 1),
+         "cycles");
   latency_figure("FINAL beat to last corrected outcome, deepest pattern, within the specification's bound",
-                 directed, latency_bound());
+                 directed, chain_bound(1, 1, 2 * D + 1));
 endtask
 
 // DIRECTED LATENCY CASE
-// The specification's latency bound for any beat timing: the front end, the rest of a normal
-// window, two last windows of W rows in all, and the frame and pairing of the D*D measures.
+// The specification's latency bound for any beat timing: the longest chain of k = 0, 1 or 2
+// normal windows over the W + C + 1 layers that the ring and the front end can hold.
 function automatic int latency_bound();
-  int n;
-  n = 2 * D * S;
-  return 1 + (7 + D + (D - 1) * (3 * n / 2 + 3)) + 2 + 2 * (7 + 3 * (D - 1)) +
-      2 * D * (1 + 3 * (D - 1) * S / 2) + D * D + 5;
+  int bound;
+  bound = chain_bound(0, 3 * D + 1, 3 * D + 1);
+  if (chain_bound(1, D + 2, 3 * D + 1) > bound) bound = chain_bound(1, D + 2, 3 * D + 1);
+  if (chain_bound(2, 2, 3 * D + 1) > bound) bound = chain_bound(2, 2, 3 * D + 1);
+  return bound;
 endfunction
 
 // Lays the defects of consecutive layers of type t on the beats from first_beat on: the outcomes
@@ -265,6 +270,10 @@ task automatic latency_directed(ref qec_shot shots[$]);
   next_beat_time = cycle + 1;
   hold_perfect = 0;
   wait (done);
+
+  // Under Verilator the forked task's output is not copied back, so the shot is taken from the
+  // plant.
+  shot = plant.shots[plant.shots.size()-1];
   shots.push_back(shot);
   drain();
   figure("cycles from the beat of the normal window's W-th layer to the FINAL beat",
@@ -279,6 +288,238 @@ task automatic latency_directed(ref qec_shot shots[$]);
   check(rows_after == 2 * D + 1, $sformatf(
         "%0d X rows applied after the FINAL beat, expected %0d from a normal window still running and the last window",
         rows_after, 2 * D + 1));
+endtask
+
+// WINDOW CHAINS AHEAD OF THE FINAL BEAT
+// time of a window of the given rows from its choice to the push of its last committed row
+function automatic int window_time(input int rows, input int committed);
+  return 7 + committed + (D - 1) * (3 * rows * S / 2 + 3);
+endfunction
+
+// The specification's bound of a chain of k normal windows and m last windows that commits the
+// given layers, with the frame and the pairing of the D*D measures.
+function automatic int chain_bound(input int k, input int m, input int layers);
+  int a, b;
+  a = 3 * D + 4;
+  b = 3 * (D - 1) * S / 2;
+  return (k + m) * (1 + a) + b * (layers + k * D) + layers + NDATA + 5;
+endfunction
+
+// After a deferred mark: the rest of the normal window, the last window of D rows and one window
+// for each one-round stream. With more streams than the ring holds, stream A's last window can
+// still push its last row when the last stream is accepted, so the chain is the specification's
+// k = 0 chain of W + C + 1 one-layer windows.
+function automatic int chain_bound_deferred(input int streams);
+  if (streams > D + 1) return chain_bound(0, 3 * D + 1, 3 * D + 1);
+  return chain_bound(1, 1 + streams, 2 * D + streams);
+endfunction
+
+// FIRST gap cycles after the beat that chose the normal window: the rest of that window, if
+// any, then the last window of D rows and the new stream's own window.
+function automatic int chain_bound_first(input int gap);
+  int start;
+  start = 3 + window_time(2 * D, D) - gap;
+  if (start < 2) start = 2;
+  return start + window_time(D, D) + 1 + window_time(1, 1) + NDATA + 5;
+endfunction
+
+function automatic int rows_after(input int t, input longint after);
+  int count;
+  count = 0;
+  foreach (row_cycle[i]) if (row_type[i] == t && row_cycle[i] > after) count++;
+  return count;
+endfunction
+
+// Data qubits reset, CONFIG for an X memory, counters zeroed, then the D*D MX ops stamped
+// rounds + 1 after the next beat with their raw outcomes accepted. The resets make the MX
+// outcomes random, so zero outcomes can be chosen.
+task automatic chain_setup(input int rounds, output int first_meas);
+  /*verilator no_inline_task*/
+  if (config_shadow != 32'h2) reg_write(REG_CONFIG, 32'h2);
+  for (int q = 0; q < NDATA; q++) send_op(make_op(OPC_RESET, q, 0, planned_round));
+  drain();
+  reg_write(REG_CTRL, 32'h2);
+  first_meas = plant.meas.size();
+  for (int q = 0; q < NDATA; q++) begin
+    plant.forced_raw.push_back(0);
+    send_op(make_op(OPC_MX, q, 0, planned_round + rounds + 1));
+  end
+  for (int i = 0; i < NDATA; i++) begin
+    while (plant.meas.size() <= first_meas + i || !plant.meas[first_meas+i].raw_accepted)
+      @(posedge clk);
+  end
+endtask
+
+// stream A: the deepest X layers as outcomes, from the first again past the eleventh, and Z
+// outcomes zero
+task automatic chain_stream(input int rounds, input int period);
+  /*verilator no_inline_task*/
+  beat_bits_t layers[$];
+  beat_bits_t level;
+  deepest_layers(layers);
+  level = '0;
+  for (int k = 0; k < rounds; k++) begin
+    level ^= layers[k%layers.size()] & ((beat_bits_t'(1) << S) - 1);
+    send_beat(level, (1 << SYN_X_VALID) | (1 << SYN_Z_VALID) | ((k == 0) << SYN_FIRST),
+              beat_time(period));
+  end
+endtask
+
+// last corrected outcome of the chain's measures, less the cycle of the last beat taken
+task automatic chain_latency(input int first_meas, input string what, input int bound,
+                             output longint beat_cycle);
+  /*verilator no_inline_task*/
+  longint last_out;
+  beat_cycle = syn_taken[syn_taken.size()-1];
+  last_out = -1;
+  for (int i = 0; i < NDATA; i++) begin
+    qec_meas m;
+    m = plant.meas[first_meas+i];
+    check(m.has_outcome, $sformatf("%s: measure %0d has no corrected outcome", what, m.index));
+    if (m.outcome_cycle > last_out) last_out = m.outcome_cycle;
+  end
+  figure({what, ": last beat to last corrected outcome"}, last_out - beat_cycle, "cycles");
+  figure({what, ": latency bound of the specification"}, bound, "cycles");
+  if (D == 5)
+    check(last_out - beat_cycle <= 1665, $sformatf("%s: latency %0d over the target of 1,665",
+                                                   what, last_out - beat_cycle));
+  check(last_out - beat_cycle <= bound, $sformatf(
+        "%s: latency %0d over the specification's bound %0d", what, last_out - beat_cycle,
+        bound));
+endtask
+
+task automatic chain_windows(input int x_windows, input int z_windows, input string what);
+  /*verilator no_inline_task*/
+  logic [31:0] x_count, z_count, x_max;
+  reg_read(type_reg(TYPE_X, TREG_WINDOWS), x_count);
+  reg_read(type_reg(TYPE_Z, TREG_WINDOWS), z_count);
+  reg_read(type_reg(TYPE_X, TREG_WINDOW_MAX), x_max);
+  figure({what, ": WINDOWS_X"}, x_count, "windows");
+  figure({what, ": WINDOW_MAX_X"}, x_max, "cycles");
+  check(x_count == x_windows, $sformatf("%s: WINDOWS_X %0d, expected %0d", what, x_count,
+                                        x_windows));
+  check(z_count == z_windows, $sformatf("%s: WINDOWS_Z %0d, expected %0d", what, z_count,
+                                        z_windows));
+endtask
+
+// Stream A of W rounds closed by a FINAL beat without the X type, then one-round X streams,
+// every beat as soon as the syndrome TREADY allows.
+task automatic chain_deferred(input int streams);
+  /*verilator no_inline_task*/
+  int first_meas;
+  longint normal_cycle, close_cycle, beat_cycle;
+  int after_close, after_final;
+  string what;
+  what = $sformatf("chain after a deferred mark, %0d one-round streams", streams);
+  chain_setup(2 * D + streams, first_meas);
+  syn_stall_cycles = 0;
+  next_beat_time = 0;
+  chain_stream(2 * D, 0);
+  send_beat('0, (1 << SYN_FINAL) | (1 << SYN_Z_VALID));
+  for (int j = 0; j < streams; j++)
+    send_beat('0, (1 << SYN_FIRST) | (1 << SYN_FINAL) | (1 << SYN_PERFECT) | (1 << SYN_X_VALID));
+  drain();
+  chain_latency(first_meas, what, chain_bound_deferred(streams), beat_cycle);
+  normal_cycle = syn_taken[syn_taken.size()-streams-2];
+  close_cycle = syn_taken[syn_taken.size()-streams-1];
+
+  // the chain ran after both beats
+  figure({what, ": cycles from the normal window's W-th beat to the last beat"},
+         beat_cycle - normal_cycle, "cycles");
+  figure({what, ": cycles the syndrome stream stalled"}, syn_stall_cycles, "cycles");
+  after_close = rows_after(TYPE_X, close_cycle);
+  after_final = rows_after(TYPE_X, beat_cycle);
+  figure({what, ": X rows applied after stream A's FINAL beat"}, after_close, "rows");
+  figure({what, ": X rows applied after the last beat"}, after_final, "rows");
+  check(after_close == 2 * D + streams, $sformatf(
+        "%0d X rows after stream A's FINAL beat, expected its %0d rows and %0d more",
+        after_close, 2 * D, streams));
+  if (streams <= D + 1) begin
+    check(syn_stall_cycles == 0, "the syndrome stream stalled with room for every layer");
+    check(after_final == 2 * D + streams, $sformatf(
+          "%0d X rows after the last beat, expected %0d from the whole chain", after_final,
+          2 * D + streams));
+  end else begin
+    check(syn_stall_cycles > 0, "the one-round streams did not fill the ring");
+    check(after_final >= streams, $sformatf(
+          "%0d X rows after the last beat, expected at least the %0d one-round windows",
+          after_final, streams));
+  end
+  chain_windows(2 + streams, 1, what);
+endtask
+
+// The W-th beat of stream A chooses its normal window, and gap cycles later a beat with FIRST,
+// FINAL and PERFECT closes A and is a one-round X stream of its own.
+task automatic chain_first(input int gap);
+  /*verilator no_inline_task*/
+  int first_meas;
+  longint normal_cycle, beat_cycle;
+  logic [31:0] first_count, err_bits;
+  int after_first;
+  string what;
+  what = "FIRST in an open stream at the stated rate";
+  chain_setup(2 * D, first_meas);
+  next_beat_time = 0;
+  chain_stream(2 * D, 333);
+  while (u_syn.queue.size() > 0 || s_axis_syn_tvalid) @(posedge clk);
+  normal_cycle = syn_taken[syn_taken.size()-1];
+  send_beat('0, (1 << SYN_FIRST) | (1 << SYN_FINAL) | (1 << SYN_PERFECT) | (1 << SYN_X_VALID),
+            normal_cycle + gap);
+  drain();
+  chain_latency(first_meas, what, chain_bound_first(gap), beat_cycle);
+
+  figure({what, ": cycles from the normal window's W-th beat to FIRST"},
+         beat_cycle - normal_cycle, "cycles");
+  check(beat_cycle - normal_cycle == gap, "the FIRST beat was not taken on time");
+  after_first = rows_after(TYPE_X, beat_cycle);
+  figure({what, ": X rows applied after the FIRST beat"}, after_first, "rows");
+  check(after_first >= D + 1 && after_first <= 2 * D + 1, $sformatf(
+        "%0d X rows after the FIRST beat, expected stream A's last window of %0d rows and one",
+        after_first, D));
+  chain_windows(3, 1, what);
+
+  // counted as ERR_FIRST
+  reg_read(REG_ERR_COUNT + AXIL_AW'(4 * ERR_FIRST), first_count);
+  reg_read(REG_ERR, err_bits);
+  check(first_count == 1, $sformatf("ERR_COUNT[ERR_FIRST] %0d, expected 1", first_count));
+  check(err_bits[ERR_FIRST], "ERR.FIRST not set");
+endtask
+
+// A stream of W + C rounds a cycle apart, closed by a beat with FIRST, FINAL and PERFECT that
+// is a one-round X stream: the specification's k = 2 chain of two normal windows, a last window
+// of C rows and a one-row window.
+task automatic chain_ring();
+  /*verilator no_inline_task*/
+  int first_meas;
+  longint beat_cycle;
+  int after_first;
+  string what;
+  what = "two normal windows and FIRST a cycle apart";
+  chain_setup(3 * D, first_meas);
+  syn_stall_cycles = 0;
+  next_beat_time = 0;
+  chain_stream(3 * D, 0);
+  send_beat('0, (1 << SYN_FIRST) | (1 << SYN_FINAL) | (1 << SYN_PERFECT) | (1 << SYN_X_VALID));
+  drain();
+  chain_latency(first_meas, what, chain_bound(2, 2, 3 * D + 1), beat_cycle);
+
+  figure({what, ": cycles from stream A's first beat to FIRST"},
+         beat_cycle - syn_taken[syn_taken.size()-3*D-1], "cycles");
+  check(syn_stall_cycles == 0, "the syndrome stream stalled before the ring was full");
+  after_first = rows_after(TYPE_X, beat_cycle);
+  figure({what, ": X rows applied after the FIRST beat"}, after_first, "rows");
+  check(after_first == 3 * D + 1, $sformatf(
+        "%0d X rows after the FIRST beat, expected %0d from the whole chain", after_first,
+        3 * D + 1));
+  chain_windows(4, 2, what);
+endtask
+
+task automatic test_latency_chain();
+  /*verilator no_inline_task*/
+  chain_deferred(D == 5 ? 5 : 9);
+  chain_first(333);
+  chain_ring();
+  end_checks();
 endtask
 
 // D = 7 at p = 1%, one round every 333 cycles
