@@ -270,10 +270,6 @@ task automatic latency_directed(ref qec_shot shots[$]);
   next_beat_time = cycle + 1;
   hold_perfect = 0;
   wait (done);
-
-  // Under Verilator the forked task's output is not copied back, so the shot is taken from the
-  // plant.
-  shot = plant.shots[plant.shots.size()-1];
   shots.push_back(shot);
   drain();
   figure("cycles from the beat of the normal window's W-th layer to the FINAL beat",
