@@ -15,7 +15,9 @@ COV_MAKE := $(MAKE) -s --no-print-directory
 
 # TESTS LEFT OUT
 # The RB tests below, and every test of the unit benches below, reach no line, branch or cover
-# point that the top-level tests and tb_emit miss, measured as dv/coverage/README.rst states. The model's self-test and the geometry dump build no
+# point that the top-level tests and tb_emit miss, measured as dv/coverage/README.rst states,
+# apart from top_rb2_decay, top_irb1_extra and top_irb2_cz, whose coverage runs never finished
+# and which are left out unmeasured. The model's self-test and the geometry dump build no
 # design file apart from the decoder block's package, whose functions carry no points. The
 # decoder block's tests at D = 7 are left out too and run in make test only.
 COV_LEFT_OUT_BENCHES := tb_cliff2 tb_cliff2_units tb_demod tb_gen tb_gen2 tb_model \
