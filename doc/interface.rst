@@ -125,12 +125,13 @@ AXI4-Lite
     either order or together. B is presented 3 cycles after the later of the
     two handshakes, and the write takes effect in that cycle. RVALID comes 3
     cycles after the AR handshake with the register value of the cycle after
-    it. A weight read presents RVALID 8 cycles after its AR handshake, and a
-    weight write presents B 9 cycles after the later of its two handshakes,
-    when neither waits for another weight access or a PUSH (see Meeting
-    requests). A new AW and W are accepted from the cycle after the B
-    handshake, and a new AR from the cycle after the R handshake. Writes honor WSTRB byte lanes, and
-    a pulse bit acts when its byte lane is strobed.
+    it. A weight read that is served presents RVALID 8 cycles after its AR
+    handshake, and a weight write that is served presents B 9 cycles after
+    the later of its two handshakes, when neither waits for another weight
+    access or a PUSH (see Meeting requests). A new AW and W are accepted from
+    the cycle after the B handshake, and a new AR from the cycle after the R
+    handshake. Writes honor WSTRB byte lanes, and a pulse bit acts when its
+    byte lane is strobed.
 
 Status timing
     STATUS.BUSY is set in the B cycle of an accepted PUSH, because a queued
@@ -138,8 +139,10 @@ Status timing
     sequencer sees a pushed job one cycle after B. The counters are read through an input
     register, and ERR.LATE, MISSED and ADC are set two cycles after their
     counter changes. IRQ_STATUS.error is set by every event that sets an ERR
-    bit, even if the bit was already set. ``irq`` follows IRQ_STATUS and
-    IRQ_MASK one cycle later.
+    bit, even if the bit was already set. A job's IRQ_STATUS bit is set when
+    the job retires (its job-end record is written into the result FIFO), so
+    it can come before the record is presented. ``irq`` follows IRQ_STATUS
+    and IRQ_MASK one cycle later.
 
 Result stream
     A record is presented only once all of its beats are in the FIFO, and
@@ -329,7 +332,8 @@ idle (STATUS.BUSY low), as given under Refusals.
      - IRQ_STATUS
      - W1C
      - 0
-     - 0 job done, 1 job aborted, 2 error
+     - 0 job done, 1 job aborted (a job-end record with status aborted,
+       dropped jobs included), 2 error
    * - 0x018
      - IRQ_MASK
      - RW
@@ -455,12 +459,15 @@ idle (STATUS.BUSY low), as given under Refusals.
      - RO_I_LO[q], RO_I_HI[q]
      - RO
      - 0
-     - last readout I of tone q, bits 31:0 and 39:32 sign-extended (+0, +4)
+     - last readout I of tone q, bits 31:0 and 39:32 sign-extended (+0, +4).
+       The words are read live, so the LO and HI words belong to one readout
+       only when no readout completes between the two reads (for example
+       with the engine idle).
    * - 0x288 + 16q
      - RO_Q_LO[q], RO_Q_HI[q]
      - RO
      - 0
-     - last readout Q of tone q (+8, +12)
+     - last readout Q of tone q (+8, +12), read live as RO_I
    * - 0x8000 + 0x1000 q + 4n
      - WEIGHT[q][n], n = 0..1023
      - C
@@ -473,7 +480,10 @@ Refusals
 --------
 
 Every refused access answers SLVERR, has no other effect, and sets the ERR
-bit named.
+bit named. It answers 3 cycles after its handshake (for a write, the later of
+AW and W), as a register access does, unless it first waits for a weight
+access or a PUSH in flight. A refused read returns RDATA 0. The ERR bit and
+IRQ_STATUS.error are set in the cycle the response is first presented.
 
 .. list-table::
    :header-rows: 1
@@ -544,6 +554,10 @@ Timeline.
    * - PUSH and a weight read executing in the same cycle
      - the PUSH goes first. If it is accepted, the read is refused with BUSY,
        and otherwise it is served.
+   * - weight read whose AR handshake comes in or after the cycle of a PUSH's
+       last handshake, before the PUSH's B
+     - the read waits for the PUSH, and is refused with BUSY if the PUSH is
+       accepted, served otherwise
    * - weight read and weight write executing in the same cycle, or one of
        them while the other is in flight
      - They are served one after the other. The access already in flight

@@ -408,8 +408,9 @@ Requests that meet
    * - a raw outcome and the first cycle a measure is presented on
        ``m_axis_op``
      - the outcome pairs with that measure's flip slot
-   * - an ERR write of 1 and a new case of the same error
-     - the bit stays set, and the counter counts the case
+   * - an ERR or EVENT write of 1 and a new case of the same bit (for
+       STREAM_DONE, a stream completing)
+     - the bit stays set, and for an ERR bit the counter counts the case
    * - COUNTERS and an event that increments a counter
      - the counter reads 0 afterwards
    * - CLEAR and COUNTERS in one write

@@ -262,6 +262,7 @@ Readout window
     outside a window are dropped. A cycle of the window with ``adc_valid``
     low is a missing beat. It is integrated as six zero samples, counted in
     ADC_MISSING, sets the sticky ADC error bit and marks the readout invalid.
+    The beat in the cycle an abort closes the window is never a missing beat.
     The window never stretches, so an ADC that stops cannot hang the engine.
 
 Active reset
@@ -283,17 +284,18 @@ Holdoff
     - the window close without active reset, at cycle ``T_L + 1``, with
       REP_DELAY
     - the end of the reset X180, at cycle ``T_R + DUR_X180`` for a reset beat
-      accepted at ``T_R``, with SETTLE after a valid readout and REP_DELAY
-      after an invalid one
+      accepted at ``T_R``, with DUR_X180 as it stood at ``T_R``, and with
+      SETTLE after a valid readout and REP_DELAY after an invalid one
     - an abort, in the cycle it takes effect, with REP_DELAY
     - the release of ``rst_n``, at the first cycle out of reset, with
       REP_DELAY
 
     When an abort closes an open window, the abort is the end event and the
-    window close adds none. An abort in the same cycle as the end of a reset
-    X180 wins, so REP_DELAY applies. In every other case the shot that an
-    abort lets finish still gives its own end event later, and that event
-    sets the delay.
+    window close adds none. With active reset the reset beat still follows,
+    and the end of its X180 is the next end event, with REP_DELAY. An abort
+    in the same cycle as the end of a reset X180 wins, so REP_DELAY applies.
+    In every other case the shot that an abort lets finish still gives its
+    own end event later, and that event sets the delay.
 
 Shot start
     The first beat of a shot is presented in the first cycle in which the
@@ -376,7 +378,8 @@ Discriminator
     threshold ``T_q`` (32-bit signed), let ``I' = I >>> 16`` and ``Q' = Q >>>
     16`` (arithmetic, 24 bits). The state is 1 (excited) exactly when
     ``cI I' + cQ Q' >= T_q 2^9``, computed without rounding. Every readout
-    updates the last-readout I/Q registers of every tone.
+    updates the last-readout I/Q registers of every tone in cycle ``T_L +
+    10`` (``A + 10`` after an abort in cycle ``A`` that closes the window).
 
 Survival
     A single-qubit group survives a valid readout when its qubit reads 0; a
@@ -678,12 +681,17 @@ Each lane derives a block's start state in 33 cycles: one cycle to pick up
 the command and 32 cycles for the eight quarter rounds, which share one
 32-bit adder. A lane seeds the next block as soon as its first command is
 queued, while the lane is still generating the current shot. A lane
-therefore starts at most one new block every 34 cycles. Blocks of one shot
-whose shots are shorter than that (length 1 with a holdoff delay of a few
-cycles) start 34 cycles apart instead of at the holdoff. With a delay of 128
-cycles or more no shot waits on seeding. On idle lanes we measured the first
-index of a new block at the algebra 42 cycles after its command in
-single-qubit RB and 48 cycles in two-qubit RB (``make run-gen_rand2q``).
+therefore begins drawing at most one new block every 34 cycles, and a shot
+starts only once its indices are drawn. A run of single-qubit blocks of one
+short shot (length 1 with a holdoff delay of a few cycles) therefore starts on
+a 34-cycle grid instead of at the holdoff. Each such block starts one cycle
+later for every word beyond the first that its lane draws before the block's
+first accepted index, and the block after it is back on the grid. A block
+that follows a longer shot can start sooner, because its seeding ran during
+that shot. With a delay of 128 cycles or more no shot waits on seeding. On
+idle lanes we measured the first index of a new block at the algebra 42
+cycles after its command in single-qubit RB and 48 cycles in two-qubit RB
+(``make run-gen_rand2q``).
 
 Every step of the quarter rounds has the form ``x += y; z = (z ^ x) <<< k``.
 The seeder keeps the four words in fixed registers for ``x``, ``y``, ``z``
