@@ -109,8 +109,10 @@ module jrb_demod_prefetch
   logic                           issue_rot;
   logic                           issue_beat;
 
+  // The six-lane step is taken from ftw_seen, a cycle behind the port, so that its
+  // carry chain starts at a register and not behind the port's input budget.
   always_ff @(posedge clk) begin
-    for (int q = 0; q < NQ; q++) ftw_six[q] <= (ftw[q] << 2) + (ftw[q] << 1);
+    for (int q = 0; q < NQ; q++) ftw_six[q] <= (ftw_seen[q] << 2) + (ftw_seen[q] << 1);
     beat_last <= BEAT_W'(beats - 1'b1);
   end
 
