@@ -36,19 +36,19 @@ set_output_delay -max 900 -clock clk $data_outputs
 set_output_delay -min 50 -clock clk $data_outputs
 
 # RESET
-# rst_n is a synchronous reset from a synchronizer flop in the clk domain
-# next to the block, so it arrives early: max 300 ps for that flop's
-# clock-to-output time and its wire to the block edge. The rest of the
-# period is left to the buffer tree that layout builds to every register
-# with a reset. Min 50 ps as for the data inputs.
-set_input_delay -max 300 -clock clk $reset_port
+# rst_n is a synchronous reset from a synchronizer flop in the clk domain. It
+# keeps the data budget of the inputs above, as in the synthesis of the whole
+# design, and is timed like data to every register with a reset and through
+# the handshake gating to the outputs below. The buffer tree that layout
+# builds to the registers has the rest of the period.
+set_input_delay -max 900 -clock clk $reset_port
 set_input_delay -min 50 -clock clk $reset_port
 
 # RESET-GATED READY AND VALID OUTPUTS
 # The AXI ready and valid outputs and the stream valid outputs are gated by
 # rst_n so that no transfer is offered during reset. Their path from rst_n
-# crosses the block in one cycle: 300 ps in (above), 900 ps out (the system
-# bus's register and its wire, as for the data outputs), which leaves 1800 ps
+# crosses the block in one cycle: 900 ps in (above), 900 ps out (the system
+# bus's register and its wire, as for the data outputs), which leaves 1200 ps
 # for the reset buffer tree and the gate. Min 50 ps as for the data outputs.
 if {[llength $gated_outputs] > 0} {
   set_output_delay -max 900 -clock clk $gated_outputs

@@ -36,18 +36,18 @@ set_output_delay -max 900 -clock clk $data_outputs
 set_output_delay -min 50 -clock clk $data_outputs
 
 # RESET
-# rst_n is synchronous and comes from a synchronizer flop on clk beside the
-# block, so max 300 ps covers that flop and its wire to the unit edge. The
-# rest of the period is left to the buffer tree that layout builds to every
-# register with a reset. Min 50 ps as for the data inputs.
-set_input_delay -max 300 -clock clk $reset_port
+# rst_n is a synchronous reset from a synchronizer flop on clk. It keeps the
+# data budget of the inputs above, as in the synthesis of the whole block,
+# and is timed like data to every register with a reset. The buffer tree
+# that layout builds to the registers has the rest of the period.
+set_input_delay -max 900 -clock clk $reset_port
 set_input_delay -min 50 -clock clk $reset_port
 
 # RESET-GATED OUTPUTS
 # The AXI and stream ready and valid outputs, irq, the front end's stall
 # levels and the frame unit's correction readies are ANDed with rst_n, so no
 # transfer is offered during reset. From rst_n such a path crosses the unit in
-# one cycle: 300 ps in and 900 ps out leave 1800 ps for the reset buffer tree
+# one cycle: 900 ps in and 900 ps out leave 1200 ps for the reset buffer tree
 # and the gate. Min 50 ps as for the data outputs.
 if {[llength $gated_outputs] > 0} {
   set_output_delay -max 900 -clock clk $gated_outputs

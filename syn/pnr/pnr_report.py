@@ -58,6 +58,21 @@ def read_corners(path):
     return corners, counts
 
 
+def read_reset(path):
+    """Worst setup and hold slack of the paths from rst_n, both corners."""
+    if not path.is_file():
+        raise Missing(f"missing report {path}")
+    slacks = []
+    for line in path.read_text().split("\n"):
+        words = line.split()
+        if len(words) == 3 and words[1] == "slack" and words[2] in ("(MET)", "(VIOLATED)"):
+            slacks.append(float(words[0]))
+    # setup WC, setup BC, hold BC, hold WC, in the order corners.tcl writes them
+    if len(slacks) != 4:
+        raise Missing(f"{path} has {len(slacks)} slack lines, not 4")
+    return min(slacks[0:2]), min(slacks[2:4])
+
+
 def read_time(path):
     if not path.is_file():
         raise Missing(f"missing run time {path}")
@@ -80,6 +95,7 @@ def unit_row(pnr_dir, unit):
     if not (reports / "5_route_drc.rpt").is_file():
         raise Missing(f"missing report {reports / '5_route_drc.rpt'}")
     corners, counts = read_corners(reports / "6_corners.rpt")
+    reset_setup, reset_hold = read_reset(reports / "6_reset.rpt")
 
     row = {
         "unit": unit,
@@ -90,6 +106,8 @@ def unit_row(pnr_dir, unit):
         "drc": figure(route, "detailedroute__route__drc_errors", route_path),
         "unrouted": counts["unrouted_nets"],
         "time": read_time(flow / "time.txt"),
+        "reset_setup": reset_setup,
+        "reset_hold": reset_hold,
     }
     for corner in CORNERS:
         setup_ws, hold_ws, setup_tns, hold_tns = corners[corner]
@@ -97,6 +115,7 @@ def unit_row(pnr_dir, unit):
         row[f"hold_{corner}"] = hold_ws
         row[f"tns_{corner}"] = setup_tns + hold_tns
     slacks = [row[f"{kind}_{corner}"] for kind in ("setup", "hold") for corner in CORNERS]
+    slacks += [reset_setup, reset_hold]
     row["pass"] = min(slacks) >= 0 and row["drc"] == 0 and row["unrouted"] == 0
     return row
 
@@ -108,7 +127,8 @@ def main():
     header = (
         f"{'unit':10} {'cells':>7} {'macros':>6} {'area um2':>9} {'util':>5} "
         f"{'setup WC':>9} {'setup BC':>9} {'hold WC':>8} {'hold BC':>8} "
-        f"{'TNS ps':>7} {'DRC':>4} {'unrouted':>8} {'time s':>7}  result"
+        f"{'TNS ps':>7} {'rst setup':>9} {'rst hold':>8} {'DRC':>4} {'unrouted':>8} "
+        f"{'time s':>7}  result"
     )
     print(header)
     failed = []
@@ -124,6 +144,7 @@ def main():
             f"{unit:10} {row['cells']:>7} {row['macros']:>6} {row['area']:>9.1f} "
             f"{row['util']:>5.2f} {row['setup_WC']:>9.1f} {row['setup_BC']:>9.1f} "
             f"{row['hold_WC']:>8.1f} {row['hold_BC']:>8.1f} {tns:>7.1f} "
+            f"{row['reset_setup']:>9.1f} {row['reset_hold']:>8.1f} "
             f"{row['drc']:>4} {row['unrouted']:>8} {row['time']:>7.0f}  "
             f"{'pass' if row['pass'] else 'FAIL'}"
         )
