@@ -38,9 +38,9 @@ report_checks -from [get_ports rst_n] -to [all_outputs] -corner WC -path_delay m
   -format full >> $feed_report
 
 # RESET PATHS
-# rst_n reaches every register with a reset and the gated outputs, so the
-# worst setup path from it at the slow corner and the worst hold path at the
-# fast corner are kept apart from the whole-unit figures.
+# rst_n reaches every register with a reset and the gated outputs, so its
+# worst setup and hold paths at both corners are kept apart from the
+# whole-unit figures.
 set reset_report $::env(REPORTS_DIR)/6_reset.rpt
 report_checks -from [get_ports rst_n] -corner WC -path_delay max -format full > $reset_report
 report_checks -from [get_ports rst_n] -corner BC -path_delay max -format full >> $reset_report
