@@ -69,10 +69,9 @@ Findings on the architecture
        reduced tone count.
      - ``make synth`` (cells per unit). ``make pnr`` lays out every unit at
        full size, the demodulator with all eight tones, so no reduced tone
-       count was needed: the demodulator routes at 208,243 cells and its 8
-       macros with +22.1 ps of setup slack at the slow corner and +3.5 ps of
-       hold slack at the fast one, with every net routed and no DRC
-       violation (Layout, Results)
+       count was needed: the demodulator routes with its 8 macros, every net
+       routed, no DRC violation and no negative slack at either corner
+       (Layout, Results)
    * - 7
      - A 1,024 x 32 one-port memory is not among the ASAP7 macros.
      - medium

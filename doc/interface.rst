@@ -140,8 +140,9 @@ Status timing
     register, and ERR.LATE, MISSED and ADC are set two cycles after their
     counter changes. IRQ_STATUS.error is set by every event that sets an ERR
     bit, even if the bit was already set. A job's IRQ_STATUS bit is set when
-    the job retires (its job-end record is written into the result FIFO), so
-    it can come before the record is presented. ``irq`` follows IRQ_STATUS
+    the job retires, in the cycle after its job-end record is written into
+    the result FIFO, so it reads set from the second cycle after that write
+    and can come before the record is presented. ``irq`` follows IRQ_STATUS
     and IRQ_MASK one cycle later.
 
 Result stream

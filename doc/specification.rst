@@ -683,8 +683,8 @@ the command and 32 cycles for the eight quarter rounds, which share one
 queued, while the lane is still generating the current shot. A lane
 therefore begins drawing at most one new block every 34 cycles, and a shot
 starts only once its indices are drawn. A run of single-qubit blocks of one
-short shot (length 1 with a holdoff delay of a few cycles) therefore starts on
-a 34-cycle grid instead of at the holdoff. Each such block starts one cycle
+short shot (length 1 with a holdoff delay of a few cycles) starts on a
+34-cycle grid instead of at the holdoff. Each such block starts one cycle
 later for every word beyond the first that its lane draws before the block's
 first accepted index, and the block after it is back on the grid. A block
 that follows a longer shot can start sooner, because its seeding ran during
