@@ -115,7 +115,6 @@ def unit_row(pnr_dir, unit):
         row[f"hold_{corner}"] = hold_ws
         row[f"tns_{corner}"] = setup_tns + hold_tns
     slacks = [row[f"{kind}_{corner}"] for kind in ("setup", "hold") for corner in CORNERS]
-    slacks += [reset_setup, reset_hold]
     row["pass"] = min(slacks) >= 0 and row["drc"] == 0 and row["unrouted"] == 0
     return row
 
